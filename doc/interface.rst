@@ -158,7 +158,7 @@ Each TLP received on RX X is classified by its Fmt and Type and matched against 
 1. A malformed TLP is dropped and logged.
 2. A TLP with an unsupported type is refused.
 3. A Type 0 configuration request is answered by side X's configuration space.
-4. A completion is handed to the tag tracker of the direction YX (completions with no outstanding read are unexpected, see Errors). No read is forwarded in this release, so every completion received is unexpected.
+4. A completion is handed to the tag tracker of the direction YX, which checks it against the reads that side X has forwarded for host Y (see Reads through a window).
 5. A message is consumed.
 6. A memory request that hits BAR0 is a register access.
 7. A memory request that hits a window is forwarded to side Y after the checks of Windows.
@@ -175,8 +175,9 @@ A memory request that hits a window is forwarded when all of these hold, and oth
 
 - the segment's entry is valid;
 - the requester-ID table is disabled, or a valid entry holds the request's Requester ID;
-- side Y's Bus Master Enable is set;
-- the request is a posted write. Non-posted requests through a window are refused with an Unsupported Request completion in this release, and their cause is logged as a window read.
+- side Y's Bus Master Enable is set.
+
+Memory writes and memory reads are forwarded. Every other request type is refused as unsupported (see Errors) before the window checks.
 
 A forwarded posted write leaves on TX Y with:
 
@@ -189,6 +190,66 @@ A forwarded posted write leaves on TX Y with:
 If side Y's Max_Payload_Size is 128 bytes and the write carries more than 128 bytes, it leaves as two TLPs. The first carries payload bytes 0 to 127 at the original address with the original First DW BE and a Last DW BE of 0xF. The second carries the rest at the DW address 128 bytes higher with a First DW BE of 0xF and the original Last DW BE. A second part of one DW instead has the original Last DW BE as its First DW BE and a Last DW BE of 0. The second part follows the first with no other posted write between them, and the write counts as delivered for ordering only when the header of its second part starts.
 
 Posted writes are forwarded in the order they were received. A write is stored whole inside the bridge before its header leaves, so a malformed length never reaches side Y.
+
+Reads through a window
+----------------------
+
+A memory read from host X that hits a window and passes the checks of Windows is forwarded to side Y as one or more read requests, called pieces, and answered to host X with completions built by the bridge once all of its data has arrived. Each direction has 128 proxy tags and a 64 KB completion buffer, one 512-byte slot per tag, so up to 128 pieces are outstanding per direction.
+
+Pieces
+~~~~~~
+
+Let P be side Y's Max_Read_Request_Size in bytes (code 0 is 128, code 1 is 256, codes 2 and up are 512). A read is split at every address that is a multiple of P, so a read of up to 4 KB becomes at most 4,096 / P + 1 pieces, and an aligned read of P bytes or less is one piece. The pieces of one read leave on TX Y in address order, and no piece of a later read leaves before the last piece of an earlier one. Each piece is a memory read with:
+
+- a 3 DW header if the translated address of the piece is below 4 GB and a 4 DW header otherwise;
+- Requester ID equal to side Y's own ID and a Tag of 0 to 127 chosen by the bridge, or 0 to 31 while side Y's Extended Tag Field Enable is clear;
+- the translated address and Length of its part of the read;
+- First DW BE equal to the read's First DW BE for the first piece and 0xF otherwise, and Last DW BE equal to the read's Last DW BE for the last piece and 0xF otherwise. A piece of one DW carries the byte enables of that DW as its First DW BE (the read's First DW BE if it is the first piece, its Last DW BE if it is the last) and a Last DW BE of 0;
+- TC and ID-Based Ordering copied, Relaxed Ordering copied only if side Y's Enable Relaxed Ordering is set, No Snoop copied only if side Y's Enable No Snoop is set, and TH, TD, EP and AT zero.
+
+A piece needs a free tag, and a tag is free again only when the read that used it has been answered (or, after a timeout, at the end of its quarantine). The bridge never refuses a completion on RX for lack of space.
+
+Completions from side Y
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion received on RX Y is matched by its Tag against the pieces of direction XY. It is accepted when all of these hold:
+
+- its Tag is a piece that is outstanding, and its Requester ID is side Y's own ID;
+- it is a Cpl with status UR or CA, or a CplD with status SC;
+- for a CplD, its Lower Address equals bits 6:0 of the next byte the piece expects, and its Byte Count equals the bytes the piece still expects, including this completion.
+
+The first byte a piece expects is its address with the offset of its First DW BE, and the bytes it expects are counted from its Length and byte enables as for any read (a piece of one DW with byte enables 0 expects one byte). A CplD delivers the bytes from its Lower Address to the end of its last DW, or to the end of the piece if that comes first, and the next completion of the piece must start at the following DW. A piece is complete when the bytes it expects reach zero.
+
+A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion for a piece of a read that has already been ended (by an error status, a timeout or the end of the read's quarantine) is dropped without a log or count.
+
+Answers to host X
+~~~~~~~~~~~~~~~~~
+
+A read whose pieces have all completed with SC is answered on TX X with CplD completions that split its data at addresses that are multiples of side X's Max_Payload_Size (128 or 256 bytes, codes above 256 bytes act as 256). The first completion runs from the read's first byte to the first such boundary after it. Each completion carries:
+
+- status SC, Completer ID equal to side X's own ID, and the read's original Requester ID, Tag (10 bits), TC and attributes (Relaxed Ordering, No Snoop and ID-Based Ordering as received);
+- Byte Count equal to the bytes of the read from this completion's first byte to the end, and Lower Address equal to bits 6:0 of the address of its first byte;
+- Length equal to the DWs it covers, with the data of each DW as the far side returned it;
+- EP set if any completion of any piece of the read was poisoned, and BCM zero.
+
+If a piece completes with UR, the read is answered with one Cpl with status UR, and with CA for a piece that completes with CA. This Cpl carries the read's full Byte Count, the Lower Address of its first byte and Length 0. Data for the read's other pieces is dropped as it arrives. Pieces of the read not yet sent are not sent.
+
+Completion timeout
+~~~~~~~~~~~~~~~~~~
+
+Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. T is read when the piece's header is taken, so a change applies to later pieces. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
+
+- 0: one Cpl with status CA, the read's full Byte Count, the Lower Address of its first byte and Length 0;
+- 1: CplD completions with status SC, split and filled in exactly as a real answer, with every data byte 0xFF and EP clear.
+
+The timed-out tag is held for one more period T (more than T, at most T + T/8) before it is used again, and a completion for it in that time is dropped as unexpected. The other pieces' tags are freed when their last completion arrives or when they time out in turn.
+
+The protocol models (Protocol models, Decisions and Findings) fixed these rules for the tag tracker:
+
+- The tag of a piece answered with UR or CA stays held until the error completion has been sent toward the requester, so the completion queue of one entry per tag never overflows and completions are never refused on RX.
+- A completion timeout that is due for a tag is dropped when the tag leaves the issued, partly arrived or orphaned states in the same cycle, so a reused tag never inherits an expiry.
+- A piece issued in the cycle its read is ended (by a far error, a timeout or an event) is orphaned, and its completion is dropped without a log.
+- An orphaned tag, or a tag held after an FLR, is freed by the last part of its piece, not by the first part that arrives.
 
 Configuration space
 -------------------
@@ -271,7 +332,7 @@ BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if
 
 Bits not listed in a BAR0 register read as zero and ignore writes. Each side has its own BAR0. The containment block is bridge-wide and has the same content in both, except where a field is marked per side.
 
-In this release the containment block, the message block and the MSI-X table and PBA are not built. Their offsets read as zero and ignore writes.
+In this release the message block, the MSI-X table and PBA, and the containment block except ``CPL_TIMEOUT`` and the ``ALL_ONES`` bit of ``CONT_CTRL`` are not built. Their offsets read as zero and ignore writes.
 
 General block
 ~~~~~~~~~~~~~
@@ -319,7 +380,7 @@ General block
    * - 0x04C
      - ``CNT_UNEXP_CPL``
      - WC
-     - unexpected completions dropped
+     - unexpected completions received on this side and dropped
 
 WC counters are 32 bits, read without side effects, saturate at all ones and are cleared by any write to them. ``ERR_HDR3`` reads 0 when the logged TLP has a 3 DW header (a TLP with a prefix is logged as the four DWs received in its first beat), and clearing the log clears ``ERR_HDR0`` to ``ERR_HDR3`` too.
 
@@ -351,7 +412,7 @@ WC counters are 32 bits, read without side effects, saturate at all ones and are
    * - 11
      - configuration request to a function other than 0
    * - 12
-     - non-posted request through a window (not supported in this release)
+     - reserved, not raised
 
 Containment block
 ~~~~~~~~~~~~~~~~~
@@ -371,7 +432,7 @@ Containment block
    * - 0x104
      - ``CONT_CTRL``
      - RW, per side
-     - bit 0 ARM (write 1 to arm this side, reads 0), bit 8 ALL_ONES (0: synthesized responses to this side's reads are Completer Aborts, 1: all-ones data)
+     - bit 0 ARM (write 1 to arm this side, reads 0), bit 8 ALL_ONES (0: synthesized responses to this side's reads are Completer Aborts, 1: all-ones data), reset 0
    * - 0x108
      - ``CONT_CAUSE``
      - RW1C
@@ -550,7 +611,7 @@ Each logged error also sets Device Status bits and may send an error message to 
    * - 1
      - Fatal Error Detected
      - ERR_FATAL, if Fatal Reporting Enable or SERR# Enable is set
-   * - 2 to 8, 10, 11, 12
+   * - 2 to 8, 10, 11
      - Non-Fatal Error Detected (and Unsupported Request Detected unless the cause is 7)
      - ERR_NONFATAL, if Non-Fatal Reporting Enable or SERR# Enable is set, and for the UR causes also Unsupported Request Reporting Enable
    * - 9
@@ -615,21 +676,15 @@ Reset
 
 A function reset of one side (its hot reset, an FLR indication or Initiate Function Level Reset, or its link going down) resets that side's configuration space, BAR0 registers, segment VALID bits, requester-ID table and MSI-X state, and holds its RX ready low until the reset ends. The bridge-wide containment block is not reset by it. The containment behaviour that goes with it is not part of this release, and the link-state inputs are not acted on yet.
 
-Reads and containment
----------------------
+Containment
+-----------
 
-The read path and containment are not part of this release. Their rules are fixed here so that the parts built now do not conflict with them.
-
-Reads through a window:
-
-- A read of up to 4 KB is forwarded as pieces split at boundaries aligned to min(side Y's Max_Read_Request_Size, 512 bytes). Each piece takes one proxy tag of the direction's 128, and the pieces of one read are linked.
-- The read is answered only when all of its pieces have arrived, with completions split at side X's MPS-aligned addresses, recomputed Byte Count and Lower Address, and the original Requester ID, Tag and attributes.
-- Once the first piece of a read has been issued, only the tag tracker answers it. A far UR or CA on any piece, a completion timeout of any piece, or a containment event ends the read with exactly one response, and the pieces not yet issued are removed from the non-posted queue without a response of their own.
-- A posted write split in two for MPS 128 counts as delivered for the ordering of later reads and completions only when the header of its second part starts.
+Containment is not part of this release. Its rules are fixed here so that the parts built now do not conflict with them.
 
 Containment events are a link down, a hot reset or an FLR of either side (the FLR indication or Initiate Function Level Reset), and an egress stall: a posted or non-posted TLP blocked at a side's egress by credit or TX ready for longer than that side's ``STALL_TIMEOUT``. An egress stall is handled like an FLR of the stalled side. On an event:
 
 - Posted writes not yet started in either direction are dropped and counted in ``CONT_DROPPED``. No write accepted before the event is delivered after re-arm.
+- Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are removed without a response of their own.
 - Every read of the live side whose first completion toward its host has not started gets one synthesized response, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose completion has started finishes with its real data.
 - Completions, local completions and messages queued toward the failed side that have not started are dropped and their tags freed. On an FLR the completion of the configuration write that set Initiate Function Level Reset is sent first.
 - On a link down or hot reset the failed side's controller abandons any TLP in flight, and the RX beat state is cleared. On an FLR the link stays up, so the remaining beats of a TLP interrupted on RX are discarded through ``tlast`` before a new header is parsed.
@@ -640,10 +695,6 @@ Containment events are a link down, a hot reset or an FLR of either side (the FL
 The protocol models (Protocol models, Decisions and Findings) fixed these further rules:
 
 - On a link down or hot reset of a side, completions still in that side's receive pipeline are discarded without a log, because the tags they answer are freed at once.
-- The tag of a piece answered with UR or CA stays held until the error completion has been sent toward the requester, so the completion queue of one entry per tag never overflows and completions are never refused on RX.
-- A completion timeout that is due for a tag is dropped when the tag leaves the issued, partly arrived or orphaned states in the same cycle, so a reused tag never inherits an expiry.
-- A piece issued in the cycle its read is ended (by a far error, a timeout or an event) is orphaned, and its completion is dropped without a log.
-- An orphaned tag, or a tag held after an FLR, is freed by the last part of its piece, not by the first part that arrives.
 - The containment epoch advances at the event and again at re-arm, and every TLP is judged by the epoch stamped when its header was captured.
 - A split write whose first part has started sends its second part if its destination is live, and is dropped and counted if its destination failed. Re-arm waits for it.
 - The flush has finished (``CONT_STATUS`` bit 1) when no TLP of an older epoch is left in the receive pipelines or the queues and no synthesized response is still owed.
@@ -651,7 +702,9 @@ The protocol models (Protocol models, Decisions and Findings) fixed these furthe
 Ordering
 --------
 
-Posted writes received on RX X are sent on TX Y in the order they were received, none lost or duplicated, unless dropped as this document states. Local completions and error messages of side Y are not ordered against the writes from side X. Local completions of one side leave in the order their requests were received, so a completion without data waits behind an earlier one that waits for data credit. ID-based ordering is not implemented.
+Posted writes received on RX X are sent on TX Y in the order they were received, none lost or duplicated, unless dropped as this document states. Local completions and error messages of side Y are not ordered against the writes from side X.
+
+A piece of a read received on RX X starts on TX Y only after every posted write received on RX X before the read has started on TX Y, and for a write split in two, after its second part has started. A completion toward host X starts on TX X only after every posted write received on RX Y before the last far completion of its read has started on TX X, unless the read had Relaxed Ordering set, in which case it may pass those writes. A synthesized or error answer is not ordered against posted writes. Posted writes pass reads and completions that wait for credit, tags or earlier completions, so posted writes in one direction drain whenever posted credit is available. The completions of one read leave in address order. Local completions of one side leave in the order their requests were received, so a completion without data waits behind an earlier one that waits for data credit. ID-based ordering is not implemented.
 
 Where two operations meet on one resource, the outcome is:
 
@@ -674,3 +727,9 @@ Where two operations meet on one resource, the outcome is:
      - side A's write is applied first, then side B's
    * - writes from side A and from side B that reach the same far address
      - the two links are independent and the order is free
+   * - a read and an earlier posted write from the same host to the same far address
+     - the read returns the written data, because its pieces leave after the write
+   * - answers to two reads of one host
+     - free, an answer may pass an earlier read's answer
+   * - a completion timeout and the last completion of the same piece in one cycle
+     - the completion wins only if its check comes first, and the read gets exactly one answer either way
