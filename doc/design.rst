@@ -145,3 +145,124 @@ Storage
    * - cfg
      - local completion queue, 32 entries, stored compact
      - ``tnb_fifo`` in flops
+
+Read path
+---------
+
+A window read from host X travels rx X, xlat X and the NP queue of ord XY like a write, and egr Y sends it as pieces. The tag tracker of the direction, ``tnb_npt`` XY, holds the tags of those pieces, takes the completions that come back on rx Y, writes their data into its completion buffer and, once a read is whole or ended, pushes one answer descriptor into the Cpl queue of ord YX. The Cpl queue orders the descriptor against the posted writes from side Y, and its eligible head goes back to ``tnb_npt`` XY, whose emission reads the buffer and builds the completions that egr X sends. So ``tnb_npt`` XY talks to rx Y, egr Y, ord YX, egr X and cfg X and cfg Y.
+
+.. code-block:: text
+
+   rx X --NP--> ord XY --NP head--> egr Y --pieces--> TX Y
+                                      | issue, started
+                                      v
+   rx Y --completion parts-------> npt XY --descriptor--> ord YX (Cpl queue)
+                                      ^                        |
+                                      +--eligible head---------+
+                                      |
+                                      +--completion TLPs--> egr X --> TX X
+
+Ordering stamps
+~~~~~~~~~~~~~~~
+
+rx X counts every posted write it routes to the P queue at S3. Each such write ends in exactly one push (``p_hdr_valid``) or one drop after S3 (``p_drop``, a Length mismatch found after S3), and ord XY numbers writes in that order, so its number for a write equals rx X's count when the write passed S3. A read or a completion part takes the count at S3 as its stamp, the number of the first write it must not pass. Numbers are ``ARRIVAL_W`` bits and at most 63 writes are ever unretired.
+
+A write retires when egr Y pulses ``p_retire`` (the header of its only or second part is taken by TX Y) or when it is dropped. Retirement is in number order today, but ord keeps a retired flag per number so that later drops at ord can retire out of order. An NP or Cpl entry is eligible once every number below its stamp has retired, or at once if its ``bypass`` bit is set. Because numbers wrap, every entry keeps a sticky eligible flag that is set in the first cycle the retire pointer is at or past its stamp, and every entry is checked in every cycle.
+
+Tags and pieces
+~~~~~~~~~~~~~~~
+
+The NP source of egr Y takes the eligible NP head, splits it at multiples of ``piece_bytes_max(mrrs)`` of side Y and stages one piece at a time. A piece is offered to the arbiter only while ``tag_ready`` is high, and the tag is put into the header when the arbiter grants it. In that cycle the egress pulses ``issue_valid`` with the ``npt_issue_t`` of the piece, and ``tnb_npt`` records it under ``tag``. The tag shown in the next cycle is never the one just issued. The NP entry is popped when its last piece is issued, or when ``np_abandon`` says that the read was ended by the tag tracker while pieces were still unissued. A piece issued in the cycle of ``np_abandon`` is orphaned by the tag tracker.
+
+The completion timer of a piece starts when egr Y pulses ``np_started`` with the piece's tag, in the cycle its header is taken by TX Y.
+
+Tag tracker
+~~~~~~~~~~~
+
+``tnb_npt`` is built from three units:
+
+- ``tnb_npt_tags``: tag state flops, request state, the ready-tag pick, the completion check, the timer wheel and quarantine, and the descriptor push. It follows the tag pipeline model (Protocol models, Tag pipeline model and Decisions).
+- ``tnb_npt_buf``: the completion buffer (four banks, each two ``fakeram7_256x256`` through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
+- ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 128), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
+
+A bank conflict between a fill write and an emission read stalls the emission read for that cycle. The write has priority because completions are never refused on RX and there is no input FIFO in front of the buffer. This differs from the plan, which stalls the write side, and does not change any property of the tag pipeline model, where the stall only delays one of the two.
+
+A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state, where it waits for its timeout.
+
+Ports of tnb_npt
+~~~~~~~~~~~~~~~~
+
+The near side is X (the requester's side) and the far side is Y.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - meaning
+   * - configuration
+     - ``i_near_cfg``, ``i_far_cfg`` (``cfg_state_t``), ``i_timeout_us`` (16), ``i_all_ones``
+     - side X's MPS and ID for answers, side Y's ID and Extended Tag for the checks and the pick, side X's ``CPL_TIMEOUT`` (already clamped) and ``CONT_CTRL.ALL_ONES``
+   * - tag and issue, with egr Y
+     - ``o_tag_ready``, ``o_tag`` (7), ``i_issue_valid``, ``i_issue`` (``npt_issue_t``), ``i_np_started``, ``i_np_started_tag`` (7), ``o_np_abandon``
+     - ready tag, issue of a piece under ``o_tag``, header taken by TX Y, the read being issued has ended
+   * - completion parts, from rx Y
+     - ``i_cpl_valid``, ``i_cpl_hdr`` (``tlp_hdr_t``), ``i_cpl_stamp``, ``i_cpl_beat_valid``, ``i_cpl_beat_data`` (512), ``i_cpl_beat_last``, ``i_cpl_abort``
+     - header at S3 together with the first payload beat of a CplD, the following beats one per cycle at most, ``i_cpl_beat_last`` on the last beat when Length agrees, ``i_cpl_abort`` alone after the last beat when it does not. A Cpl without data has a header and no beats.
+   * - unexpected completions, to cfg Y
+     - ``o_unexp_valid``, ``o_unexp_hdr`` (``tlp_hdr_t``)
+     - one pulse per logged unexpected completion, with its header
+   * - descriptors, to ord YX
+     - ``o_desc_valid``, ``o_desc`` (``cpl_desc_t``)
+     - push into the Cpl queue, never refused (one entry per tag)
+   * - eligible head, from ord YX
+     - ``i_head_valid``, ``i_head`` (``cpl_desc_t``), ``o_head_pop``
+     - show-ahead head of the Cpl queue, valid only when eligible
+   * - completions, to egr X
+     - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_started``
+     - show-ahead completion TLPs like the P queue: a header is shown only when all its payload beats are in the FIFO. ``i_fcpl_started`` pulses when a header from this source is taken by TX X.
+
+Internal interfaces of tnb_npt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - meaning
+   * - tags to buf
+     - ``fill_valid``, ``fill_tag`` (7), ``fill_dw`` (7, address bits 8:2 of the part's first DW), ``fill_dws`` (7, 1..64)
+     - registered, one cycle after the header of an accepted CplD. The buffer registers the beats itself and drops the beats of parts without ``fill_valid``.
+   * - buf to tags
+     - ``part_written``, ``part_written_tag`` (7)
+     - the last line of an accepted part has been written
+   * - tags to emit
+     - ``issue`` as received, ``tag`` of the issue
+     - the emission writes the context row and the link from the previous piece
+   * - emit to buf
+     - ``rd_valid``, ``rd_line`` (10) and ``rd_stall`` back
+     - one line read per cycle, data one cycle after an accepted read
+   * - emit to tags
+     - ``release_valid``, ``release_tag`` (7)
+     - a tag whose lines the emission has read, or the head tag of an answer without data once its Cpl is built
+   * - emit to tags
+     - ``answer_started``, ``answer_started_tag`` (7)
+     - the first completion of an answer was taken by TX X (used by containment)
+
+Other units
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - rx
+     - Forwarded reads push ``np_valid``, ``np_desc`` into ord XY at S4. The grant counter becomes two counts, NP entries and local completion entries, both reserved by a grant. A forwarded read returns its local entry at S4 and a read answered locally returns its NP entry, and ord returns an NP entry with ``np_release`` when it pops one. Completions go to ``tnb_npt`` YX with the stamp, and ``p_drop`` reports a counted write dropped after S3.
+   * - ord
+     - NP queue (``NP_DEPTH``) and Cpl queue (``CPL_DEPTH``) with sticky eligible flags, the retire flags, ``p_retire`` from the egress and ``np_release`` to rx.
+   * - egr
+     - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
+   * - cfg
+     - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first.

@@ -42,6 +42,23 @@ package tnb_pkg;
   localparam int P_PLD_PTR_W = 7;
   localparam int LOCAL_CPL_DEPTH = 32;
   localparam int GRANT_W = 6;  // counts 0..32
+  localparam int NP_DEPTH = 32;
+  localparam int CPL_DEPTH = 128;  // one descriptor per tag
+
+  // READS
+  localparam int TAGS = 128;
+  localparam int TAG_W = 7;
+  localparam int SHORT_TAGS = 32;  // far side with Extended Tag off
+  localparam int SLOT_LINES = 8;  // 512-byte buffer slot of one tag
+  localparam int LINES = TAGS * SLOT_LINES;  // 64-byte completion buffer lines
+  localparam int LINE_W = 10;
+  localparam int BANKS = 4;
+  localparam int BANK_LINES = LINES / BANKS;
+  localparam int WHEEL_SLOTS = 16;
+  localparam int WHEEL_W = 4;
+  localparam int TIMEOUT_US_W = 16;
+  localparam int TIMEOUT_US_MAX = 50_000;
+  localparam int ARRIVAL_W = 7;  // posted arrival numbers, at most 63 unretired
 
   // SIDES
   localparam logic SIDE_A = 1'b0;
@@ -192,6 +209,55 @@ package tnb_pkg;
     logic [BEATS_W-1:0]  beats;     // payload beats, 1..4
   } p_desc_t;
 
+  // Read for the NP queue, after translation
+  typedef struct packed {
+    logic [63:2]          address;       // translated
+    logic [LENGTH_W-1:0]  length;        // DWs, 0 means 1024
+    logic [3:0]           first_be;
+    logic [3:0]           last_be;
+    logic [2:0]           tc;
+    logic                 ido;
+    logic                 ro;
+    logic                 ns;
+    logic [15:0]          requester_id;  // as received
+    logic [9:0]           tag;           // as received
+    logic [ARRIVAL_W-1:0] stamp;         // posted writes received before it
+  } np_desc_t;
+
+  // Piece handed to the tag tracker when the egress takes the ready tag for it
+  typedef struct packed {
+    logic        first;         // first piece of its read
+    logic        last;          // last piece of its read
+    logic [11:2] piece_dw;      // address of the piece's first DW, bits 11:2
+    logic [7:0]  piece_dws;     // DWs of the piece, 1..128
+    logic [6:0]  piece_la;      // first byte the piece expects, bits 6:0
+    logic [9:0]  piece_bytes;   // bytes the piece expects, 1..512
+    logic [15:0] requester_id;  // of the read, valid with first
+    logic [9:0]  tag;
+    logic [2:0]  tc;
+    logic        ido;
+    logic        ro;
+    logic        ns;
+    logic [11:0] read_addr;     // first byte of the read, bits 11:0
+    logic [12:0] read_bytes;    // byte count of the read, 1..4096
+  } npt_issue_t;
+
+  typedef enum logic [1:0] {
+    ANSWER_DATA  = 2'd0,  // real data from the buffer
+    ANSWER_UR    = 2'd1,  // one Cpl with status UR
+    ANSWER_CA    = 2'd2,  // one Cpl with status CA
+    ANSWER_SYNTH = 2'd3   // timeout, CA or all-ones data by register
+  } answer_e;
+
+  // Answer descriptor in the Cpl queue of the opposite direction
+  typedef struct packed {
+    logic [TAG_W-1:0]     head_tag;  // tag of the read's first piece
+    answer_e              kind;
+    logic                 poisoned;
+    logic                 bypass;    // Relaxed Ordering or not data from the far side
+    logic [ARRIVAL_W-1:0] stamp;     // stamp of the read's last far completion
+  } cpl_desc_t;
+
   // Local TLP of at most one payload beat for the egress
   typedef struct packed {
     tlp_hdr_t    hdr;   // complete header, DW0 in the low bits
@@ -234,6 +300,11 @@ package tnb_pkg;
     logic [LENGTH_W:0] full;
     full = (length == '0) ? 11'd1024 : {1'b0, length};
     return 9'((full + 11'd3) >> 2);
+  endfunction
+
+  // Bytes of a read piece for an MRRS code, codes above 512 B act as 512 B
+  function automatic logic [9:0] piece_bytes_max(input logic [2:0] code);
+    return (code == 3'd0) ? 10'd128 : (code == 3'd1) ? 10'd256 : 10'd512;
   endfunction
 
   // Bytes of payload for an MPS or MRRS code, codes above 256 B act as 256 B
