@@ -1,4 +1,4 @@
-// Receive pipeline of one side, from the RX stream to xlat, ord and cfg.
+// Receive pipeline of one side, from the RX stream to xlat, ord, cfg and the tag tracker.
 module tnb_rx
   import tnb_pkg::*;
 #(
@@ -32,12 +32,23 @@ module tnb_rx
     input  logic       [          63:0] i_table_rdata,
     output logic                        o_p_hdr_valid,
     output p_desc_t                     o_p_hdr,
+    output logic                        o_p_drop,             // counted write dropped after S3
     output logic                        o_pld_valid,
     output logic       [    DATA_W-1:0] o_pld_data,
     output logic                        o_pld_commit,
     output logic                        o_pld_abort,
     input  logic       [           5:0] i_p_hdr_free,
     input  logic       [           7:0] i_pld_free,
+    output logic                        o_np_valid,
+    output np_desc_t                    o_np_desc,
+    input  logic                        i_np_release,
+    output logic                        o_cpl_valid,
+    output tlp_hdr_t                    o_cpl_hdr,
+    output logic       [ ARRIVAL_W-1:0] o_cpl_stamp,
+    output logic                        o_cpl_beat_valid,
+    output logic       [    DATA_W-1:0] o_cpl_beat_data,
+    output logic                        o_cpl_beat_last,
+    output logic                        o_cpl_abort,
     output logic                        o_loc_valid,
     output loc_req_t                    o_loc_req,
     input  logic                        i_loc_release
@@ -74,8 +85,6 @@ module tnb_rx
   logic [BEAT_CNT_W-1:0] beats_left_nxt;
   logic length_checked_r;
   logic length_checked_nxt;
-  logic length_flagged_r;
-  logic length_flagged_nxt;
 
   logic s0_valid_r;
   logic s0_valid_nxt;
@@ -101,6 +110,7 @@ module tnb_rx
   logic s2_posted_write_r;
   logic s2_bar0_r;
   logic s2_window_r;
+  logic s2_completion_r;
   logic s2_window_sel_r;
   logic [SEG_IDX_W-1:0] s2_seg_index_r;
   loc_op_e s2_op_r;
@@ -120,6 +130,7 @@ module tnb_rx
   logic s3_posted_write_r;
   logic s3_bar0_r;
   logic s3_window_r;
+  logic s3_completion_r;
   logic s3_window_sel_r;
   loc_op_e s3_op_r;
   cause_e s3_cause_r;
@@ -135,7 +146,11 @@ module tnb_rx
   logic s4_cfg_write_r;
   logic s4_malformed_r;
   logic s4_np_type_r;
-  logic s4_forward_r;
+  logic s4_forward_r;  // posted write for the P queue
+  logic s4_read_r;  // read for the NP queue
+  logic s4_completion_r;
+  logic s4_local_r;  // answered or consumed by cfg
+  logic [ARRIVAL_W-1:0] s4_stamp_r;
   loc_op_e s4_op_r;
   cause_e s4_cause_r;
   logic s4_non_posted_r;
@@ -152,12 +167,9 @@ module tnb_rx
   logic [DELAY-1:0] pipe_last_r;
   logic [DELAY-1:0] pipe_error_r;
   logic [DATA_W-1:0] pipe_data_r[DELAY];
-  logic write_active_r;  // kept write between its first and last beat
-  logic write_active_nxt;
 
-  logic [GRANT_W-1:0] grant_count_r;
-  logic [GRANT_W-1:0] grant_count_nxt;
-  logic grant_r;
+  logic [ARRIVAL_W-1:0] p_count_r;  // writes routed to the P queue, wrapping
+  logic [ARRIVAL_W-1:0] p_count_nxt;
 
   // INPUT BEATS
   logic beat_take;
@@ -166,7 +178,6 @@ module tnb_rx
   logic take_body;
   logic [BEAT_CNT_W-1:0] beats_expected;
   logic beat_checked;
-  logic beat_flagged;
   logic beat_error;
   tlp_hdr_t header_in;
   tlp_dw0_t header_in_dw0;
@@ -187,12 +198,12 @@ module tnb_rx
   end
 
   // A beat breaks the Length when tlast comes early, or when the expected last beat
-  // has no tlast. Only the first such beat of a TLP is flagged.
+  // has no tlast. Every beat after that breaks it too, and the payload paths act on
+  // the first one only.
   always_comb begin
     beats_expected = take_first ? s0_beats_r : beats_left_r;
     beat_checked = take_first ? s0_checked_r : length_checked_r;
-    beat_flagged = take_first ? 1'b0 : length_flagged_r;
-    beat_error = beat_checked && !beat_flagged &&
+    beat_error = beat_checked &&
         (i_rx_tlast ? (beats_expected != BEAT_CNT_W'(1)) : (beats_expected <= BEAT_CNT_W'(1)));
   end
 
@@ -200,12 +211,10 @@ module tnb_rx
     body_nxt = body_r;
     beats_left_nxt = beats_left_r;
     length_checked_nxt = length_checked_r;
-    length_flagged_nxt = length_flagged_r;
     if (take_first || take_body) begin
       body_nxt = !i_rx_tlast;
       beats_left_nxt = (beats_expected == '0) ? '0 : beats_expected - 1'b1;
       length_checked_nxt = beat_checked;
-      length_flagged_nxt = beat_flagged || beat_error;
     end
   end
 
@@ -214,12 +223,10 @@ module tnb_rx
       body_r <= 1'b0;
       beats_left_r <= '0;
       length_checked_r <= 1'b0;
-      length_flagged_r <= 1'b0;
     end else begin
       body_r <= body_nxt;
       beats_left_r <= beats_left_nxt;
       length_checked_r <= length_checked_nxt;
-      length_flagged_r <= length_flagged_nxt;
     end
   end
 
@@ -262,6 +269,7 @@ module tnb_rx
   logic d_posted_write;
   logic d_bar0;
   logic d_window;
+  logic d_completion;
   logic d_window_sel;
   logic [SEG_IDX_W-1:0] d_seg_index;
   loc_op_e d_op;
@@ -309,6 +317,7 @@ module tnb_rx
       .o_posted_write(d_posted_write),
       .o_bar0        (d_bar0),
       .o_window      (d_window),
+      .o_completion  (d_completion),
       .o_window_sel  (d_window_sel),
       .o_seg_index   (d_seg_index),
       .o_op          (d_op),
@@ -343,6 +352,7 @@ module tnb_rx
       s2_posted_write_r <= d_posted_write;
       s2_bar0_r <= d_bar0;
       s2_window_r <= d_window;
+      s2_completion_r <= d_completion;
       s2_window_sel_r <= d_window_sel;
       s2_seg_index_r <= d_seg_index;
       s2_op_r <= d_op;
@@ -373,6 +383,9 @@ module tnb_rx
   tlp_dw0_t s3_dw0;
   logic s3_window_ok;
   logic s3_forward;
+  logic s3_forward_write;
+  logic s3_forward_read;
+  logic s3_completion;
   loc_op_e s3_op;
   cause_e s3_cause;
   logic [63:2] s3_address;
@@ -400,6 +413,7 @@ module tnb_rx
       s3_posted_write_r <= s2_posted_write_r;
       s3_bar0_r <= s2_bar0_r;
       s3_window_r <= s2_window_r;
+      s3_completion_r <= s2_completion_r;
       s3_window_sel_r <= s2_window_sel_r;
       s3_op_r <= s2_op_r;
       s3_cause_r <= s2_cause_r;
@@ -410,8 +424,11 @@ module tnb_rx
   end
 
   assign s3_dw0 = s3_hdr_r[0];
-  assign s3_window_ok = i_seg_valid && i_rid_ok && i_far_master_enable && s3_posted_write_r;
+  assign s3_window_ok = i_seg_valid && i_rid_ok && i_far_master_enable;
   assign s3_forward = s3_valid_r && s3_window_r && s3_window_ok;
+  assign s3_forward_write = s3_forward && s3_posted_write_r;
+  assign s3_forward_read = s3_forward && !s3_posted_write_r;
+  assign s3_completion = s3_valid_r && s3_completion_r;
 
   always_comb begin
     s3_op = s3_op_r;
@@ -422,10 +439,8 @@ module tnb_rx
         s3_cause = CAUSE_INVALID_SEG;
       end else if (!i_rid_ok) begin
         s3_cause = CAUSE_RID_MISS;
-      end else if (!i_far_master_enable) begin
-        s3_cause = CAUSE_MASTER_OFF;
       end else begin
-        s3_cause = CAUSE_WINDOW_READ;
+        s3_cause = CAUSE_MASTER_OFF;
       end
     end
   end
@@ -445,11 +460,23 @@ module tnb_rx
     end
   end
 
+  // ORDERING STAMPS
+  // Every write routed to the P queue here ends in exactly one push or one drop at S4,
+  // in this order, which is how ord numbers them. Reads and completions take the count
+  // of writes that passed S3 before them.
+  assign p_count_nxt = p_count_r + ARRIVAL_W'(s3_forward_write);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_count_r <= '0;
+    end else begin
+      p_count_r <= p_count_nxt;
+    end
+  end
+
   // PAYLOAD DELAY
   logic pipe_first_out;
   logic pipe_body_out;
-  logic write_first;
-  logic write_body;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,33 +497,33 @@ module tnb_rx
   end
 
   assign pipe_first_out = pipe_valid_r[DELAY-1] && pipe_first_r[DELAY-1];
-  assign pipe_body_out = pipe_valid_r[DELAY-1] && !pipe_first_r[DELAY-1];
+  assign pipe_body_out  = pipe_valid_r[DELAY-1] && !pipe_first_r[DELAY-1];
 
-  // The first beat meets its header in S3, later beats belong to the TLP held in S4
-  assign write_first = pipe_first_out && s3_forward && !pipe_error_r[DELAY-1];
-  assign write_body = pipe_body_out && write_active_r && !pipe_error_r[DELAY-1];
-
-  assign o_pld_valid = write_first || write_body;
-  assign o_pld_data = pipe_data_r[DELAY-1];
-  assign o_pld_commit = o_pld_valid && pipe_last_r[DELAY-1];
-  assign o_pld_abort = pipe_body_out && write_active_r && pipe_error_r[DELAY-1];
-
-  always_comb begin
-    write_active_nxt = write_active_r;
-    if (write_first) begin
-      write_active_nxt = !pipe_last_r[DELAY-1];
-    end else if (pipe_body_out && (pipe_last_r[DELAY-1] || pipe_error_r[DELAY-1])) begin
-      write_active_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_active_r <= 1'b0;
-    end else begin
-      write_active_r <= write_active_nxt;
-    end
-  end
+  tnb_rx_payload u_payload (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (s3_forward_write),
+      .i_completion    (s3_completion),
+      .i_hdr           (s3_hdr_r),
+      .i_stamp         (p_count_r),
+      .i_has_pld       (s3_has_pld_r),
+      .i_first         (pipe_first_out),
+      .i_body          (pipe_body_out),
+      .i_last          (pipe_last_r[DELAY-1]),
+      .i_error         (pipe_error_r[DELAY-1]),
+      .i_data          (pipe_data_r[DELAY-1]),
+      .o_pld_valid     (o_pld_valid),
+      .o_pld_data      (o_pld_data),
+      .o_pld_commit    (o_pld_commit),
+      .o_pld_abort     (o_pld_abort),
+      .o_cpl_valid     (o_cpl_valid),
+      .o_cpl_hdr       (o_cpl_hdr),
+      .o_cpl_stamp     (o_cpl_stamp),
+      .o_cpl_beat_valid(o_cpl_beat_valid),
+      .o_cpl_beat_data (o_cpl_beat_data),
+      .o_cpl_beat_last (o_cpl_beat_last),
+      .o_cpl_abort     (o_cpl_abort)
+  );
 
   // S4 OUTPUT
   tlp_dw0_t s4_dw0;
@@ -504,7 +531,6 @@ module tnb_rx
   logic s4_out;
   logic s4_error;
   logic s4_push;
-  logic grant_return;
 
   assign s4_dw0 = s4_hdr_r[0];
   assign s4_dw1 = s4_hdr_r[1];
@@ -545,7 +571,11 @@ module tnb_rx
       s4_cfg_write_r <= s3_cfg_write_r;
       s4_malformed_r <= s3_malformed_r;
       s4_np_type_r <= s3_np_type_r;
-      s4_forward_r <= s3_forward;
+      s4_forward_r <= s3_forward_write;
+      s4_read_r <= s3_forward_read;
+      s4_completion_r <= s3_completion_r;
+      s4_local_r <= !s3_forward && !s3_completion_r;
+      s4_stamp_r <= p_count_r;
       s4_op_r <= s3_op;
       s4_cause_r <= s3_cause;
       s4_non_posted_r <= s3_non_posted_r;
@@ -567,7 +597,23 @@ module tnb_rx
   assign o_p_hdr.ep = s4_dw0.ep;
   assign o_p_hdr.beats = BEATS_W'(length_beats(s4_dw0.length));
 
-  assign o_loc_valid = s4_out && !s4_push;
+  assign o_p_drop = s4_out && s4_forward_r && s4_error;
+
+  assign o_np_valid = s4_out && s4_read_r;
+  assign o_np_desc.address = s4_address_r;
+  assign o_np_desc.length = s4_dw0.length;
+  assign o_np_desc.first_be = s4_dw1.first_be;
+  assign o_np_desc.last_be = s4_dw1.last_be;
+  assign o_np_desc.tc = s4_dw0.tc;
+  assign o_np_desc.ido = s4_dw0.ido;
+  assign o_np_desc.ro = s4_dw0.ro;
+  assign o_np_desc.ns = s4_dw0.ns;
+  assign o_np_desc.requester_id = s4_dw1.requester_id;
+  assign o_np_desc.tag = {s4_dw0.tag9, s4_dw0.tag8, s4_dw1.tag};
+  assign o_np_desc.stamp = s4_stamp_r;
+
+  // A payload that broke its Length is logged by cfg as malformed, whatever its route
+  assign o_loc_valid = s4_out && (s4_local_r || s4_error);
   assign o_loc_req.op = s4_error ? LOC_REFUSE : s4_op_r;
   assign o_loc_req.cause = s4_error ? CAUSE_MALFORMED : s4_cause_r;
   assign o_loc_req.non_posted = s4_non_posted_r && !s4_error;
@@ -576,8 +622,6 @@ module tnb_rx
   assign o_loc_req.dw_valid = s4_dw_valid_r;
   assign o_loc_req.data = s4_data_r;
   assign o_loc_req.table_hit = s4_table_hit_r;
-
-  assign grant_return = s4_out && s4_np_type_r && (s4_malformed_r || s4_error);
 
   // READY
   logic hold_nxt;
@@ -613,23 +657,16 @@ module tnb_rx
   assign o_rx_tready = tready_r && i_rst_n;
 
   // NON-POSTED GRANT
-  logic grant_give;
-
-  assign grant_give = (grant_count_r != '0);
-  assign grant_count_nxt = grant_count_r - GRANT_W'(grant_give) + GRANT_W'(i_loc_release) +
-      GRANT_W'(grant_return);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grant_count_r <= GRANT_W'(LOCAL_CPL_DEPTH);
-      grant_r <= 1'b0;
-    end else begin
-      grant_count_r <= grant_count_nxt;
-      grant_r <= grant_give;
-    end
-  end
-
-  assign o_np_grant = grant_r && i_rst_n;
+  tnb_rx_grant u_grant (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_classified (s4_out && s4_np_type_r),
+      .i_forwarded  (s4_read_r),
+      .i_malformed  (s4_malformed_r || s4_error),
+      .i_np_release (i_np_release),
+      .i_loc_release(i_loc_release),
+      .o_np_grant   (o_np_grant)
+  );
 
   // UNUSED BITS
   // The RX tkeep is ignored because the Length gives the payload size
@@ -654,28 +691,28 @@ module tnb_rx
   logic [7:0] tlps_in_r;
   logic [7:0] tlps_out_r;
   logic commit_open_r;
+  logic cpl_clean;  // completion leaves S4 with its Length kept
+  logic [ARRIVAL_W-1:0] p_outcomes_r;  // pushes and drops of counted writes
+
+  assign cpl_clean = s4_out && s4_completion_r && !s4_error;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tlps_in_r <= '0;
       tlps_out_r <= '0;
       commit_open_r <= 1'b0;
+      p_outcomes_r <= '0;
     end else begin
       tlps_in_r <= tlps_in_r + 8'(take_header);
-      tlps_out_r <= tlps_out_r + 8'(o_loc_valid) + 8'(o_p_hdr_valid);
+      tlps_out_r <= tlps_out_r + 8'(o_loc_valid) + 8'(o_p_hdr_valid) + 8'(o_np_valid) +
+          8'(cpl_clean);
       commit_open_r <= (commit_open_r || o_pld_commit) && !o_p_hdr_valid;
+      p_outcomes_r <= p_outcomes_r + ARRIVAL_W'(o_p_hdr_valid || o_p_drop);
     end
   end
 
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_tready);
-
-  a_grant_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_np_grant);
-
-  a_grant_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_count_r <= GRANT_W'(LOCAL_CPL_DEPTH));
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
@@ -686,6 +723,11 @@ module tnb_rx
         o_p_hdr_valid,
         o_pld_valid,
         o_pld_abort,
+        o_p_drop,
+        o_np_valid,
+        o_cpl_valid,
+        o_cpl_beat_valid,
+        o_cpl_abort,
         o_lookup_valid,
         o_table_valid
       }
@@ -737,7 +779,29 @@ module tnb_rx
       (tlps_in_r - tlps_out_r) == 8'(in_flight));
 
   a_one_output_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_loc_valid && o_p_hdr_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_loc_valid, o_p_hdr_valid, o_np_valid, cpl_clean}
+  ));
+
+  a_drop_is_logged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_drop |-> o_loc_valid);
+
+  a_push_or_drop_per_counted_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ARRIVAL_W'(p_count_r - p_outcomes_r) == ARRIVAL_W'(s4_valid_r && s4_forward_r));
+
+  a_forwarded_read_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_np_valid |-> s4_np_type_r && !s4_malformed_r && !s4_error && !s4_cfg_write_r);
+
+  a_completion_beat_has_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_beat_valid |-> o_cpl_valid ||
+                           (s4_valid_r && s4_completion_r && !s4_done_r && !s4_error_r));
+
+  a_completion_not_to_ord :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_cpl_beat_valid && o_pld_valid) && !(o_cpl_abort && o_pld_abort));
 
   a_no_header_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_hdr_valid |-> i_p_hdr_free != '0);

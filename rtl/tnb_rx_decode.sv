@@ -17,6 +17,7 @@ module tnb_rx_decode
     output logic                       o_posted_write,  // memory write
     output logic                       o_bar0,          // BAR0 access offered to xlat
     output logic                       o_window,        // window hit, routed after the lookup
+    output logic                       o_completion,    // completion for the tag tracker
     output logic                       o_window_sel,
     output logic       [SEG_IDX_W-1:0] o_seg_index,
     output loc_op_e                    o_op,
@@ -132,6 +133,7 @@ module tnb_rx_decode
     o_cause = CAUSE_NONE;
     o_bar0 = 1'b0;
     o_window = 1'b0;
+    o_completion = 1'b0;
     o_abort = 1'b0;
 
     if (o_malformed) begin
@@ -147,8 +149,7 @@ module tnb_rx_decode
         o_op = has_data ? LOC_CFG_WRITE : LOC_CFG_READ;
       end
     end else if (kind_cpl) begin
-      o_op = LOC_CPL;
-      o_cause = CAUSE_UNEXPECTED_CPL;
+      o_completion = 1'b1;
     end else if (kind_msg) begin
       o_op = LOC_MESSAGE;
     end else if (!i_cfg_state.mem_enable) begin
@@ -215,11 +216,17 @@ module tnb_rx_decode
 `ifndef SYNTHESIS
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {o_malformed, o_bar0, o_window, o_op, o_cause, o_non_posted}
+      {o_malformed, o_bar0, o_window, o_completion, o_op, o_cause, o_non_posted}
   ));
 
   a_one_destination :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(o_bar0 && o_window));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
+      {o_bar0, o_window, o_completion}
+  ));
+
+  a_completion_well_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && o_completion |-> kind_cpl && !o_malformed && !is_prefix && !o_np_type);
 
   a_hit_needs_memory_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
