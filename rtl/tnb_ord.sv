@@ -1,23 +1,36 @@
-// Posted queue of one direction with its header FIFO and payload FIFO.
+// Posted, non-posted and completion queues of one direction under the ordering rules.
 module tnb_ord
   import tnb_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_p_hdr_valid,
-    input  p_desc_t              i_p_hdr,
-    input  logic                 i_pld_valid,
-    input  logic    [DATA_W-1:0] i_pld_data,
-    input  logic                 i_pld_commit,
-    input  logic                 i_pld_abort,
-    output logic    [       5:0] o_p_hdr_free,
-    output logic    [       7:0] o_pld_free,
-    output logic                 o_p_valid,
-    output p_desc_t              o_p_desc,
-    input  logic                 i_p_pop,
-    output logic                 o_pld_valid,
-    output logic    [DATA_W-1:0] o_pld_data,
-    input  logic                 i_pld_pop
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_p_hdr_valid,
+    input  p_desc_t                i_p_hdr,
+    input  logic                   i_p_drop,       // counted write dropped after S3
+    input  logic                   i_pld_valid,
+    input  logic      [DATA_W-1:0] i_pld_data,
+    input  logic                   i_pld_commit,
+    input  logic                   i_pld_abort,
+    output logic      [       5:0] o_p_hdr_free,
+    output logic      [       7:0] o_pld_free,
+    output logic                   o_p_valid,
+    output p_desc_t                o_p_desc,
+    input  logic                   i_p_pop,
+    output logic                   o_pld_valid,
+    output logic      [DATA_W-1:0] o_pld_data,
+    input  logic                   i_pld_pop,
+    input  logic                   i_p_retire,     // header of a write's only or second part taken
+    input  logic                   i_np_valid,
+    input  np_desc_t               i_np_desc,
+    output logic                   o_np_valid,
+    output np_desc_t               o_np_desc,
+    input  logic                   i_np_pop,
+    output logic                   o_np_release,
+    input  logic                   i_cpld_valid,
+    input  cpl_desc_t              i_cpld_desc,
+    output logic                   o_cpld_valid,
+    output cpl_desc_t              o_cpld_desc,
+    input  logic                   i_cpld_pop
 );
 
   // SIZES
@@ -26,6 +39,12 @@ module tnb_ord
   localparam int PLD_PTR_W = P_PLD_PTR_W + 1;  // RAM address and wrap bit
   localparam int PREFETCH_DEPTH = 2;
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int ARRIVALS = 2 ** ARRIVAL_W;
+  localparam int UNRETIRED_MAX = ARRIVALS / 2 - 1;  // keeps every stamp compare inside half the ring
+  localparam int PUSHED_DEPTH = ARRIVALS / 2;
+  localparam int PUSHED_COUNT_W = $clog2(PUSHED_DEPTH + 1);
+  localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
+  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
 
   // HEADER FIFO
   logic                   hdr_full;
@@ -184,8 +203,144 @@ module tnb_ord
       .o_free (prefetch_free)
   );
 
+  // ARRIVAL NUMBERS
+  // Writes are numbered in the order of their pushes and drops. A drop retires its own
+  // number at once, and a retire from the egress retires the oldest pushed write not yet
+  // retired, whose number heads the pushed-number FIFO. The retire pointer steps over
+  // one retired number per cycle and clears its flag, which is faster than numbers are
+  // handed out because every write takes at least two RX beats.
+  logic [     ARRIVAL_W-1:0] arrival_r;  // number of the next push or drop
+  logic [     ARRIVAL_W-1:0] arrival_nxt;
+  logic [     ARRIVAL_W-1:0] retire_ptr_r;  // oldest number not retired
+  logic [     ARRIVAL_W-1:0] retire_ptr_nxt;
+  logic [      ARRIVALS-1:0] retired_r;
+  logic [      ARRIVALS-1:0] retired_nxt;
+  logic                      retire_step;
+  logic                      pushed_valid;
+  logic [     ARRIVAL_W-1:0] pushed_number;
+  logic                      pushed_full;
+  logic [PUSHED_COUNT_W-1:0] pushed_count;
+  logic [PUSHED_COUNT_W-1:0] pushed_free;
+
+  tnb_fifo #(
+      .WIDTH(ARRIVAL_W),
+      .DEPTH(PUSHED_DEPTH)
+  ) u_pushed_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_p_hdr_valid),
+      .i_data (arrival_r),
+      .i_pop  (i_p_retire),
+      .o_valid(pushed_valid),
+      .o_data (pushed_number),
+      .o_full (pushed_full),
+      .o_count(pushed_count),
+      .o_free (pushed_free)
+  );
+
+  always_comb begin
+    arrival_nxt = arrival_r + ARRIVAL_W'(i_p_hdr_valid || i_p_drop);
+
+    retired_nxt = retired_r;
+    if (i_p_retire) begin
+      retired_nxt[pushed_number] = 1'b1;
+    end
+    if (i_p_drop) begin
+      retired_nxt[arrival_r] = 1'b1;
+    end
+
+    retire_step = retired_nxt[retire_ptr_r];
+    if (retire_step) begin
+      retired_nxt[retire_ptr_r] = 1'b0;
+    end
+    retire_ptr_nxt = retire_ptr_r + ARRIVAL_W'(retire_step);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrival_r    <= '0;
+      retire_ptr_r <= '0;
+      retired_r    <= '0;
+    end else begin
+      arrival_r    <= arrival_nxt;
+      retire_ptr_r <= retire_ptr_nxt;
+      retired_r    <= retired_nxt;
+    end
+  end
+
+  // HEADER ROOM
+  // Free header entries are also limited by free arrival numbers, so that writes
+  // dropped behind a stalled write can never push the unretired span past 63.
+  logic [HDR_COUNT_W-1:0] number_free_r;  // 63 less the numbers the retire pointer has not passed
+  logic [HDR_COUNT_W-1:0] number_free_nxt;
+  logic [HDR_COUNT_W-1:0] p_hdr_free_r;
+  logic [HDR_COUNT_W-1:0] p_hdr_free_nxt;
+
+  assign number_free_nxt = number_free_r - HDR_COUNT_W'(i_p_hdr_valid || i_p_drop) +
+      HDR_COUNT_W'(retire_step);
+  assign p_hdr_free_nxt = (hdr_free_nxt < number_free_nxt) ? hdr_free_nxt : number_free_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      number_free_r <= HDR_COUNT_W'(UNRETIRED_MAX);
+      p_hdr_free_r  <= HDR_COUNT_W'(P_HDR_DEPTH);
+    end else begin
+      number_free_r <= number_free_nxt;
+      p_hdr_free_r  <= p_hdr_free_nxt;
+    end
+  end
+
+  // NON-POSTED QUEUE
+  logic [NP_COUNT_W-1:0] np_count;
+  logic np_release_r;
+
+  tnb_ord_queue #(
+      .WIDTH($bits(np_desc_t)),
+      .DEPTH(NP_DEPTH)
+  ) u_np_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_retire_ptr(retire_ptr_r),
+      .i_push      (i_np_valid),
+      .i_data      (i_np_desc),
+      .i_bypass    (1'b0),
+      .o_valid     (o_np_valid),
+      .o_data      (o_np_desc),
+      .i_pop       (i_np_pop),
+      .o_count     (np_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      np_release_r <= 1'b0;
+    end else begin
+      np_release_r <= i_np_pop;
+    end
+  end
+
+  assign o_np_release = np_release_r;
+
+  // COMPLETION QUEUE
+  logic [CPL_COUNT_W-1:0] cpl_count;
+
+  tnb_ord_queue #(
+      .WIDTH($bits(cpl_desc_t)),
+      .DEPTH(CPL_DEPTH)
+  ) u_cpl_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_retire_ptr(retire_ptr_r),
+      .i_push      (i_cpld_valid),
+      .i_data      (i_cpld_desc),
+      .i_bypass    (i_cpld_desc.bypass),
+      .o_valid     (o_cpld_valid),
+      .o_data      (o_cpld_desc),
+      .i_pop       (i_cpld_pop),
+      .o_count     (cpl_count)
+  );
+
   // OUTPUTS
-  assign o_p_hdr_free = hdr_free_r;
+  assign o_p_hdr_free = p_hdr_free_r;
   assign o_pld_free   = pld_free_r;
   assign o_pld_valid  = prefetch_valid || ram_valid_r;
   assign o_pld_data   = prefetch_valid ? prefetch_data : ram_rdata;
@@ -290,6 +445,64 @@ module tnb_ord
   a_prefetch_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_valid_r |-> !prefetch_full && prefetch_free != '0);
+
+  // Arrival numbers
+  logic [ARRIVAL_W-1:0] unretired;
+
+  assign unretired = arrival_r - retire_ptr_r;
+
+  a_push_or_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_p_hdr_valid && i_p_drop));
+
+  a_unretired_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unretired <= ARRIVAL_W'(UNRETIRED_MAX));
+
+  a_retire_has_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p_retire |-> pushed_valid);
+
+  a_pushed_write_unretired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pushed_valid |-> !retired_r[pushed_number]
+    && ARRIVAL_W'(pushed_number - retire_ptr_r) < unretired);
+
+  a_pushed_within_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ARRIVAL_W'(pushed_count) <= unretired && !pushed_full && pushed_free != '0);
+
+  a_next_number_unretired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retired_r[arrival_r]);
+
+  a_header_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p_hdr_free_r == ((hdr_free_r < number_free_r) ? hdr_free_r : number_free_r));
+
+  a_number_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ARRIVAL_W'(number_free_r) + unretired == ARRIVAL_W'(UNRETIRED_MAX));
+
+  // Queues
+  a_np_stamp_in_low_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_np_valid |-> i_np_desc[ARRIVAL_W-1:0] == i_np_desc.stamp);
+
+  a_cpl_stamp_in_low_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpld_valid |-> i_cpld_desc[ARRIVAL_W-1:0] == i_cpld_desc.stamp);
+
+  a_np_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_np_valid |-> np_count != NP_COUNT_W'(NP_DEPTH));
+
+  a_cpl_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpld_valid |-> cpl_count != CPL_COUNT_W'(CPL_DEPTH));
+
+  a_np_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_np_pop |-> o_np_valid);
+
+  a_cpl_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpld_pop |-> o_cpld_valid);
+
 `endif
 
 endmodule
