@@ -25,35 +25,55 @@ module tnb_egr
     input  logic                       i_p_valid,
     input  p_desc_t                    i_p_desc,
     output logic                       o_p_pop,
+    output logic                       o_p_retire,
     input  logic                       i_pld_valid,
     input  logic       [   DATA_W-1:0] i_pld_data,
     output logic                       o_pld_pop,
+    input  logic                       i_np_valid,
+    input  np_desc_t                   i_np_desc,
+    output logic                       o_np_pop,
+    input  logic                       i_tag_ready,
+    input  logic       [    TAG_W-1:0] i_tag,
+    output logic                       o_issue_valid,
+    output npt_issue_t                 o_issue,
+    input  logic                       i_np_abandon,
+    output logic                       o_np_started,
+    output logic       [    TAG_W-1:0] o_np_started_tag,
+    input  logic                       i_fcpl_valid,
+    input  tlp_hdr_t                   i_fcpl_hdr,
+    input  logic       [  BEATS_W-1:0] i_fcpl_beats,
+    input  logic       [  BEAT_DW-1:0] i_fcpl_last_dw,
+    output logic                       o_fcpl_pop,
+    input  logic                       i_fcpl_pld_valid,
+    input  logic       [   DATA_W-1:0] i_fcpl_pld_data,
+    output logic                       o_fcpl_pld_pop,
+    output logic                       o_fcpl_started,
     input  logic                       i_cpl_valid,
     input  loc_tlp_t                   i_cpl_tlp,
     output logic                       o_cpl_pop,
     input  logic                       i_msg_valid,
     input  loc_tlp_t                   i_msg_tlp,
-    output logic                       o_msg_pop
+    output logic                       o_msg_pop,
+    output logic                       o_msg_started
 );
 
   // SOURCES
-  // A new source gets an index, a class, a payload kind and an instance below. Inline sources carry
-  // their payload in the stage, the others read it from the P payload FIFO. A source pops its
-  // queue when it takes the head into its own two-entry stage, and offers the oldest entry.
-  //
-  // The message source pops only when its header starts on TX. cfg holds each message kind at most
-  // once and frees the kind on the pop, so an earlier pop would send a second message for an error
-  // raised while the first one still waits here.
-  localparam int SOURCES = 3;
+  // A new source gets an index, a class and an instance below. A source pops its queue when it
+  // takes the head into its own two-entry stage and offers the oldest entry, except that a read
+  // leaves the NP queue only with its last piece. Posted writes and forwarded completions read
+  // their payload from a FIFO, and the others carry it in the stage.
+  localparam int SOURCES = 5;
   localparam int SOURCE_W = $clog2(SOURCES);
   localparam int SRC_POSTED = 0;
-  localparam int SRC_COMPLETION = 1;
-  localparam int SRC_MESSAGE = 2;
-  localparam fc_class_e SOURCE_CLASS[SOURCES] = '{FC_P, FC_CPL, FC_P};
-  localparam logic [SOURCES-1:0] SOURCE_INLINE =
-      SOURCES'((1 << SRC_COMPLETION) | (1 << SRC_MESSAGE));
+  localparam int SRC_READ = 1;
+  localparam int SRC_COMPLETION = 2;
+  localparam int SRC_FORWARDED = 3;
+  localparam int SRC_MESSAGE = 4;
+  localparam fc_class_e SOURCE_CLASS[SOURCES] = '{FC_P, FC_NP, FC_CPL, FC_CPL, FC_P};
+  localparam logic [SOURCES-1:0] SOURCE_FIFO = SOURCES'((1 << SRC_POSTED) | (1 << SRC_FORWARDED));
   localparam int CLASSES = FC_CLASSES;
   localparam int INLINE_W = 64;
+  localparam int TAG_LSB = 32 + 8;  // tag field in header DW1
 
   localparam logic [KEEP_W-1:0] KEEP_HDR_3DW = KEEP_W'(16'h0FFF);
   localparam logic [KEEP_W-1:0] KEEP_HDR_4DW = KEEP_W'(16'hFFFF);
@@ -67,17 +87,18 @@ module tnb_egr
   endfunction
 
   // STAGED SOURCES
-  logic     [ SOURCES-1:0]               stage_valid;
-  tlp_hdr_t                              stage_hdr       [SOURCES];
-  logic     [ SOURCES-1:0]               stage_4dw;
-  logic     [ BEATS_W-1:0]               stage_beats     [SOURCES];
-  logic     [ BEAT_DW-1:0]               stage_last_dw   [SOURCES];
-  logic     [INLINE_W-1:0]               stage_data      [SOURCES];
-  logic     [ SOURCES-1:0][LENGTH_W-1:0] need_dw;
-  logic     [ SOURCES-1:0][LENGTH_W-1:0] need_dw_granted;
-  logic     [ SOURCES-1:0]               grant;
-  logic     [ SOURCES-1:0]               pop;
-  logic                                  message_started;
+  logic       [ SOURCES-1:0]               stage_valid;
+  tlp_hdr_t                                stage_hdr       [SOURCES];
+  logic       [ SOURCES-1:0]               stage_4dw;
+  logic       [ BEATS_W-1:0]               stage_beats     [SOURCES];
+  logic       [ BEAT_DW-1:0]               stage_last_dw   [SOURCES];
+  logic       [INLINE_W-1:0]               stage_data      [SOURCES];
+  logic                                    posted_retire;
+  logic       [ SOURCES-1:0][LENGTH_W-1:0] need_dw;
+  logic       [ SOURCES-1:0][LENGTH_W-1:0] need_dw_granted;
+  logic       [ SOURCES-1:0]               grant;
+  logic       [ SOURCES-1:0]               pop;
+  npt_issue_t                              read_issue;
 
   tnb_egr_post u_post (
       .i_clk            (i_clk),
@@ -92,22 +113,46 @@ module tnb_egr
       .o_stage_4dw      (stage_4dw[SRC_POSTED]),
       .o_stage_beats    (stage_beats[SRC_POSTED]),
       .o_stage_last_dw  (stage_last_dw[SRC_POSTED]),
+      .o_stage_retire   (posted_retire),
       .o_need_dw        (need_dw[SRC_POSTED]),
       .o_need_dw_granted(need_dw_granted[SRC_POSTED])
   );
 
   assign stage_data[SRC_POSTED] = '0;
 
-  tnb_egr_local #(
-      .POP_AT_START(1'b0)
+  tnb_egr_np u_read (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg_state      (i_cfg_state),
+      .i_valid          (i_np_valid),
+      .i_desc           (i_np_desc),
+      .o_pop            (pop[SRC_READ]),
+      .i_abandon        (i_np_abandon),
+      .i_grant          (grant[SRC_READ]),
+      .o_stage_valid    (stage_valid[SRC_READ]),
+      .o_stage_hdr      (stage_hdr[SRC_READ]),
+      .o_stage_4dw      (stage_4dw[SRC_READ]),
+      .o_stage_issue    (read_issue),
+      .o_need_dw        (need_dw[SRC_READ]),
+      .o_need_dw_granted(need_dw_granted[SRC_READ])
+  );
+
+  assign stage_beats[SRC_READ]   = '0;
+  assign stage_last_dw[SRC_READ] = '0;
+  assign stage_data[SRC_READ]    = '0;
+
+  tnb_egr_queue #(
+      .INLINE(1'b1)
   ) u_completion (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_valid          (i_cpl_valid),
-      .i_tlp            (i_cpl_tlp),
+      .i_hdr            (i_cpl_tlp.hdr),
+      .i_data           (i_cpl_tlp.data),
+      .i_beats          ('0),
+      .i_last_dw        ('0),
       .o_pop            (pop[SRC_COMPLETION]),
       .i_grant          (grant[SRC_COMPLETION]),
-      .i_started        (1'b0),
       .o_stage_valid    (stage_valid[SRC_COMPLETION]),
       .o_stage_hdr      (stage_hdr[SRC_COMPLETION]),
       .o_stage_4dw      (stage_4dw[SRC_COMPLETION]),
@@ -118,16 +163,40 @@ module tnb_egr
       .o_need_dw_granted(need_dw_granted[SRC_COMPLETION])
   );
 
-  tnb_egr_local #(
-      .POP_AT_START(1'b1)
+  tnb_egr_queue #(
+      .INLINE(1'b0)
+  ) u_forwarded (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (i_fcpl_valid),
+      .i_hdr            (i_fcpl_hdr),
+      .i_data           ('0),
+      .i_beats          (i_fcpl_beats),
+      .i_last_dw        (i_fcpl_last_dw),
+      .o_pop            (pop[SRC_FORWARDED]),
+      .i_grant          (grant[SRC_FORWARDED]),
+      .o_stage_valid    (stage_valid[SRC_FORWARDED]),
+      .o_stage_hdr      (stage_hdr[SRC_FORWARDED]),
+      .o_stage_4dw      (stage_4dw[SRC_FORWARDED]),
+      .o_stage_beats    (stage_beats[SRC_FORWARDED]),
+      .o_stage_last_dw  (stage_last_dw[SRC_FORWARDED]),
+      .o_stage_data     (stage_data[SRC_FORWARDED]),
+      .o_need_dw        (need_dw[SRC_FORWARDED]),
+      .o_need_dw_granted(need_dw_granted[SRC_FORWARDED])
+  );
+
+  tnb_egr_queue #(
+      .INLINE(1'b1)
   ) u_message (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_valid          (i_msg_valid),
-      .i_tlp            (i_msg_tlp),
+      .i_hdr            (i_msg_tlp.hdr),
+      .i_data           (i_msg_tlp.data),
+      .i_beats          ('0),
+      .i_last_dw        ('0),
       .o_pop            (pop[SRC_MESSAGE]),
       .i_grant          (grant[SRC_MESSAGE]),
-      .i_started        (message_started),
       .o_stage_valid    (stage_valid[SRC_MESSAGE]),
       .o_stage_hdr      (stage_hdr[SRC_MESSAGE]),
       .o_stage_4dw      (stage_4dw[SRC_MESSAGE]),
@@ -177,7 +246,8 @@ module tnb_egr
   );
 
   // REGISTERS
-  // sel holds the TLP chosen next, act the TLP whose payload beats are being loaded, out the TX beat.
+  // sel holds the TLP chosen next, act the TLP whose payload beats are being loaded, out the TX
+  // beat. An inline TLP waits for no FIFO, because its payload rides along or because it has none.
   logic                    sel_valid_r;
   logic                    sel_valid_nxt;
   tlp_hdr_t                sel_hdr_r;
@@ -190,8 +260,12 @@ module tnb_egr
   logic     [ BEAT_DW-1:0] sel_last_dw_nxt;
   logic                    sel_inline_r;
   logic                    sel_inline_nxt;
-  logic                    sel_message_r;
-  logic                    sel_message_nxt;
+  logic                    sel_fcpl_r;  // payload from the forwarded completion FIFO
+  logic                    sel_fcpl_nxt;
+  logic     [SOURCE_W-1:0] sel_source_r;
+  logic     [SOURCE_W-1:0] sel_source_nxt;
+  logic                    sel_retire_r;
+  logic                    sel_retire_nxt;
   logic     [INLINE_W-1:0] sel_data_r;
   logic     [INLINE_W-1:0] sel_data_nxt;
 
@@ -201,6 +275,8 @@ module tnb_egr
   logic     [ BEATS_W-1:0] act_left_nxt;
   logic                    act_inline_r;
   logic                    act_inline_nxt;
+  logic                    act_fcpl_r;
+  logic                    act_fcpl_nxt;
   logic     [ BEAT_DW-1:0] act_last_dw_r;
   logic     [ BEAT_DW-1:0] act_last_dw_nxt;
   logic     [INLINE_W-1:0] act_data_r;
@@ -214,14 +290,20 @@ module tnb_egr
   logic     [  KEEP_W-1:0] out_keep_nxt;
   logic                    out_last_r;
   logic                    out_last_nxt;
-  logic                    out_message_r;  // message header, whose start pops the message queue
-  logic                    out_message_nxt;
+  logic                    out_header_r;  // header beat, whose start is reported to its source
+  logic                    out_header_nxt;
+  logic     [SOURCE_W-1:0] out_source_r;
+  logic     [SOURCE_W-1:0] out_source_nxt;
+  logic                    out_retire_r;
+  logic                    out_retire_nxt;
 
   logic     [SOURCE_W-1:0] last_grant_r;
   logic     [SOURCE_W-1:0] last_grant_nxt;
 
   // BEAT LOAD
   logic                    load;
+  logic                    act_ready;
+  logic                    sel_ready;
   logic                    payload_load;
   logic                    header_load;
   logic                    sel_free;
@@ -229,8 +311,10 @@ module tnb_egr
   logic                    decide;
 
   assign load = !out_valid_r || i_tx_tready;
-  assign payload_load = load && act_valid_r && (act_inline_r || i_pld_valid);
-  assign header_load = load && !act_valid_r && sel_valid_r && (sel_inline_r || i_pld_valid);
+  assign act_ready = act_inline_r || (act_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
+  assign sel_ready = sel_inline_r || (sel_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
+  assign payload_load = load && act_valid_r && act_ready;
+  assign header_load = load && !act_valid_r && sel_valid_r && sel_ready;
 
   // The next TLP is decided once nothing is left to load of the current one after this cycle,
   // which is while its second-to-last beat is on the port, or every cycle for one-beat TLPs.
@@ -240,13 +324,17 @@ module tnb_egr
   assign decide = sel_free && rest_done;
 
   // ROUND ROBIN
+  // A read piece is offered only while the tag tracker shows a ready tag.
+  logic [SOURCES-1:0] offer;
   logic [SOURCES-1:0] request;
   logic [SOURCES-1:0] request_after;
   logic [SOURCES-1:0] candidates;
   logic [SOURCES-1:0] pick;
 
   always_comb begin
-    request = stage_valid & credit_ok;
+    offer = '1;
+    offer[SRC_READ] = i_tag_ready;
+    request = stage_valid & credit_ok & offer;
     for (int s = 0; s < SOURCES; s++) begin
       request_after[s] = request[s] && (SOURCE_W'(s) > last_grant_r);
     end
@@ -256,6 +344,7 @@ module tnb_egr
   end
 
   // SELECTED TLP
+  // The ready tag goes into a read header here, in the cycle the tag tracker records the issue.
   always_comb begin
     sel_valid_nxt   = sel_valid_r;
     sel_hdr_nxt     = sel_hdr_r;
@@ -263,7 +352,9 @@ module tnb_egr
     sel_beats_nxt   = sel_beats_r;
     sel_last_dw_nxt = sel_last_dw_r;
     sel_inline_nxt  = sel_inline_r;
-    sel_message_nxt = sel_message_r;
+    sel_fcpl_nxt    = sel_fcpl_r;
+    sel_source_nxt  = sel_source_r;
+    sel_retire_nxt  = sel_retire_r;
     sel_data_nxt    = sel_data_r;
     last_grant_nxt  = last_grant_r;
 
@@ -278,11 +369,17 @@ module tnb_egr
         sel_4dw_nxt     = stage_4dw[s];
         sel_beats_nxt   = stage_beats[s];
         sel_last_dw_nxt = stage_last_dw[s];
-        sel_inline_nxt  = SOURCE_INLINE[s];
-        sel_message_nxt = (s == SRC_MESSAGE);
+        sel_inline_nxt  = !SOURCE_FIFO[s] || (stage_beats[s] == '0);
+        sel_fcpl_nxt    = (s == SRC_FORWARDED);
+        sel_source_nxt  = SOURCE_W'(s);
+        sel_retire_nxt  = (s == SRC_POSTED) && posted_retire;
         sel_data_nxt    = stage_data[s];
         last_grant_nxt  = SOURCE_W'(s);
       end
+    end
+
+    if (grant[SRC_READ]) begin
+      sel_hdr_nxt[1][15:8] = 8'(i_tag);
     end
   end
 
@@ -291,6 +388,7 @@ module tnb_egr
     act_valid_nxt   = act_valid_r;
     act_left_nxt    = act_left_r;
     act_inline_nxt  = act_inline_r;
+    act_fcpl_nxt    = act_fcpl_r;
     act_last_dw_nxt = act_last_dw_r;
     act_data_nxt    = act_data_r;
 
@@ -298,21 +396,24 @@ module tnb_egr
     out_data_nxt    = out_data_r;
     out_keep_nxt    = out_keep_r;
     out_last_nxt    = out_last_r;
-    out_message_nxt = out_message_r;
+    out_header_nxt  = out_header_r;
+    out_source_nxt  = out_source_r;
+    out_retire_nxt  = out_retire_r;
 
     if (payload_load) begin
       act_left_nxt = act_left_r - 1'b1;
       act_valid_nxt = (act_left_r != BEATS_W'(1));
 
       out_valid_nxt = 1'b1;
-      out_data_nxt = act_inline_r ? DATA_W'(act_data_r) : i_pld_data;
+      out_data_nxt = act_inline_r ? DATA_W'(act_data_r) : act_fcpl_r ? i_fcpl_pld_data : i_pld_data;
       out_keep_nxt = (act_left_r == BEATS_W'(1)) ? dw_keep(act_last_dw_r) : '1;
       out_last_nxt = (act_left_r == BEATS_W'(1));
-      out_message_nxt = 1'b0;
+      out_header_nxt = 1'b0;
     end else if (header_load) begin
       act_valid_nxt   = (sel_beats_r != '0);
       act_left_nxt    = sel_beats_r;
       act_inline_nxt  = sel_inline_r;
+      act_fcpl_nxt    = sel_fcpl_r;
       act_last_dw_nxt = sel_last_dw_r;
       act_data_nxt    = sel_data_r;
 
@@ -320,37 +421,45 @@ module tnb_egr
       out_data_nxt    = DATA_W'(sel_hdr_r);
       out_keep_nxt    = sel_4dw_r ? KEEP_HDR_4DW : KEEP_HDR_3DW;
       out_last_nxt    = (sel_beats_r == '0);
-      out_message_nxt = sel_message_r;
+      out_header_nxt  = 1'b1;
+      out_source_nxt  = sel_source_r;
+      out_retire_nxt  = sel_retire_r;
     end else if (load) begin
-      out_valid_nxt   = 1'b0;
-      out_message_nxt = 1'b0;
+      out_valid_nxt  = 1'b0;
+      out_header_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sel_valid_r <= 1'b0;
-      sel_beats_r <= '0;
+      sel_valid_r  <= 1'b0;
+      sel_beats_r  <= '0;
       sel_inline_r <= 1'b0;
-      sel_message_r <= 1'b0;
-      act_valid_r <= 1'b0;
-      act_left_r <= '0;
+      sel_fcpl_r   <= 1'b0;
+      act_valid_r  <= 1'b0;
+      act_left_r   <= '0;
       act_inline_r <= 1'b0;
-      out_valid_r <= 1'b0;
-      out_last_r <= 1'b0;
-      out_message_r <= 1'b0;
+      act_fcpl_r   <= 1'b0;
+      out_valid_r  <= 1'b0;
+      out_last_r   <= 1'b0;
+      out_header_r <= 1'b0;
+      out_source_r <= '0;
+      out_retire_r <= 1'b0;
       last_grant_r <= '0;
     end else begin
-      sel_valid_r <= sel_valid_nxt;
-      sel_beats_r <= sel_beats_nxt;
+      sel_valid_r  <= sel_valid_nxt;
+      sel_beats_r  <= sel_beats_nxt;
       sel_inline_r <= sel_inline_nxt;
-      sel_message_r <= sel_message_nxt;
-      act_valid_r <= act_valid_nxt;
-      act_left_r <= act_left_nxt;
+      sel_fcpl_r   <= sel_fcpl_nxt;
+      act_valid_r  <= act_valid_nxt;
+      act_left_r   <= act_left_nxt;
       act_inline_r <= act_inline_nxt;
-      out_valid_r <= out_valid_nxt;
-      out_last_r <= out_last_nxt;
-      out_message_r <= out_message_nxt;
+      act_fcpl_r   <= act_fcpl_nxt;
+      out_valid_r  <= out_valid_nxt;
+      out_last_r   <= out_last_nxt;
+      out_header_r <= out_header_nxt;
+      out_source_r <= out_source_nxt;
+      out_retire_r <= out_retire_nxt;
       last_grant_r <= last_grant_nxt;
     end
   end
@@ -359,6 +468,8 @@ module tnb_egr
     sel_hdr_r     <= sel_hdr_nxt;
     sel_4dw_r     <= sel_4dw_nxt;
     sel_last_dw_r <= sel_last_dw_nxt;
+    sel_source_r  <= sel_source_nxt;
+    sel_retire_r  <= sel_retire_nxt;
     sel_data_r    <= sel_data_nxt;
     act_last_dw_r <= act_last_dw_nxt;
     act_data_r    <= act_data_nxt;
@@ -366,18 +477,31 @@ module tnb_egr
     out_keep_r    <= out_keep_nxt;
   end
 
-  // POPS
-  assign message_started = out_valid_r && i_tx_tready && out_message_r;
+  // STARTED HEADERS
+  logic started;
 
-  assign o_p_pop         = pop[SRC_POSTED];
-  assign o_cpl_pop       = pop[SRC_COMPLETION];
-  assign o_msg_pop       = pop[SRC_MESSAGE];
-  assign o_pld_pop       = payload_load && !act_inline_r;
+  assign started          = out_valid_r && i_tx_tready && out_header_r;
+  assign o_p_retire       = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign o_np_started     = started && (out_source_r == SOURCE_W'(SRC_READ));
+  assign o_np_started_tag = out_data_r[TAG_LSB+:TAG_W];
+  assign o_fcpl_started   = started && (out_source_r == SOURCE_W'(SRC_FORWARDED));
+  assign o_msg_started    = started && (out_source_r == SOURCE_W'(SRC_MESSAGE));
 
-  assign o_tx_tdata      = out_data_r;
-  assign o_tx_tkeep      = out_keep_r;
-  assign o_tx_tlast      = out_last_r;
-  assign o_tx_tvalid     = out_valid_r;
+  // POPS AND ISSUE
+  assign o_p_pop          = pop[SRC_POSTED];
+  assign o_np_pop         = pop[SRC_READ];
+  assign o_cpl_pop        = pop[SRC_COMPLETION];
+  assign o_fcpl_pop       = pop[SRC_FORWARDED];
+  assign o_msg_pop        = pop[SRC_MESSAGE];
+  assign o_pld_pop        = payload_load && !act_inline_r && !act_fcpl_r;
+  assign o_fcpl_pld_pop   = payload_load && !act_inline_r && act_fcpl_r;
+  assign o_issue_valid    = grant[SRC_READ];
+  assign o_issue          = read_issue;
+
+  assign o_tx_tdata       = out_data_r;
+  assign o_tx_tkeep       = out_keep_r;
+  assign o_tx_tlast       = out_last_r;
+  assign o_tx_tvalid      = out_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -454,9 +578,32 @@ module tnb_egr
       o_tx_tvalid && !sva_in_tlp_r |->
       o_tx_tkeep == (sva_long_header ? KEEP_HDR_4DW : KEEP_HDR_3DW));
 
-  a_message_start :
+  // Each started pulse names a header of its own source
+  logic sva_posted_write;
+  logic sva_read;
+  logic sva_completion;
+
+  assign sva_posted_write = sva_has_data && (sva_dw0.kind == TYPE_MEM);
+  assign sva_read = !sva_has_data && (sva_dw0.kind == TYPE_MEM);
+  assign sva_completion = (sva_dw0.kind == TYPE_CPL);
+
+  a_started_on_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      message_started |-> !sva_in_tlp_r && sva_dw0.kind[4:3] == TYPE_MSG_HI);
+      o_tx_tvalid |-> out_header_r == !sva_in_tlp_r);
+
+  a_retire_is_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_retire |-> sva_posted_write);
+
+  a_np_started_is_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_np_started |-> sva_read && o_tx_tdata[TAG_LSB+TAG_W+:8-TAG_W] == '0);
+
+  a_fcpl_started_is_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_started |-> sva_completion);
+
+  a_msg_started_is_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msg_started |-> sva_dw0.kind[4:3] == TYPE_MSG_HI);
 
   a_p_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_pop |-> i_p_valid);
@@ -464,16 +611,34 @@ module tnb_egr
   a_pld_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_pop |-> i_pld_valid);
 
+  a_np_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_pop |-> i_np_valid);
+
+  a_fcpl_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_pop |-> i_fcpl_valid);
+
+  a_fcpl_pld_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_pld_pop |-> i_fcpl_pld_valid);
+
   a_cpl_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_pop |-> i_cpl_valid);
 
   a_msg_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_pop |-> i_msg_valid);
 
-  // The P queue stores a write whole before its header is visible, so a payload beat never waits
+  a_issue_with_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> i_tag_ready);
+
+  a_tag_in_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid |=> sel_hdr_r[1][15:8] == 8'($past(
+      i_tag
+  )));
+
+  // Both FIFOs store a TLP whole before its header is visible, so a payload beat never waits
   a_payload_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && act_valid_r && !act_inline_r |-> i_pld_valid);
+      load && act_valid_r && !act_inline_r |-> act_ready);
 
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));

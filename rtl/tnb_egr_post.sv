@@ -14,6 +14,7 @@ module tnb_egr_post
     output logic                      o_stage_4dw,
     output logic       [ BEATS_W-1:0] o_stage_beats,
     output logic       [ BEAT_DW-1:0] o_stage_last_dw,   // valid DWs of the last payload beat
+    output logic                      o_stage_retire,    // only or second part of its write
     // payload DWs of next cycle's head, if it is kept and if it is granted
     output logic       [LENGTH_W-1:0] o_need_dw,
     output logic       [LENGTH_W-1:0] o_need_dw_granted
@@ -48,23 +49,14 @@ module tnb_egr_post
 
   // STAGE ENTRY
   typedef struct packed {
-    tlp_hdr_t            hdr;
-    logic                long_header;
-    logic [BEATS_W-1:0]  beats;
-    logic [BEAT_DW-1:0]  last_dw;
-    logic [LENGTH_W-1:0] length;
+    tlp_hdr_t           hdr;
+    logic               long_header;
+    logic [BEATS_W-1:0] beats;
+    logic [BEAT_DW-1:0] last_dw;
+    logic               retire;       // only or second part of its write
   } entry_t;
 
-  // REGISTERS
-  // The head is offered to the arbiter and the spare holds the entry behind it.
-  logic                        head_valid_r;
-  logic                        head_valid_nxt;
-  entry_t                      head_r;
-  entry_t                      head_nxt;
-  logic                        spare_valid_r;
-  logic                        spare_valid_nxt;
-  entry_t                      spare_r;
-  entry_t                      spare_nxt;
+  localparam int ENTRY_W = $bits(entry_t);
 
   // Second part of a split write, taken with the first and staged right behind it
   logic                        part2_wait_r;
@@ -79,6 +71,7 @@ module tnb_egr_post
   logic         [ BEAT_DW-1:0] part2_last_dw_r;
   logic         [LENGTH_W-1:0] part2_length_r;
 
+  logic                        ready;
   logic                        take;
   logic                        split;
   logic                        part2_push;
@@ -95,6 +88,8 @@ module tnb_egr_post
   entry_t                      part1_entry;
   entry_t                      part2_entry;
   entry_t                      incoming;
+  logic         [LENGTH_W-1:0] incoming_length;
+  entry_t                      head;
 
   // Only the payload size, the attribute enables and the ID of the configuration state are used
   logic                        unused_cfg_state;
@@ -106,9 +101,9 @@ module tnb_egr_post
   // TAKE
   // A split write is popped with its first part, and no other write is taken until its second part
   // is staged.
-  assign take = i_valid && !spare_valid_r && !part2_wait_r;
+  assign take = i_valid && ready && !part2_wait_r;
   assign o_pop = take;
-  assign part2_push = part2_ready_r && !spare_valid_r;
+  assign part2_push = part2_ready_r && ready;
   assign push = take || part2_push;
 
   assign split = (i_cfg_state.mps == MPS_128) && (i_desc.length > LENGTH_W'(SPLIT_DW));
@@ -146,38 +141,41 @@ module tnb_egr_post
     part1_entry.long_header = part1_4dw;
     part1_entry.beats       = split ? BEATS_W'(SPLIT_BEATS) : i_desc.beats;
     part1_entry.last_dw     = last_beat_dw(part1_length[BEAT_LANE_W-1:0]);
-    part1_entry.length      = part1_length;
+    part1_entry.retire      = !split;
 
     part2_entry             = '0;
     part2_entry.hdr         = place_address(part2_dw0_r, part2_dw1_r, part2_dw_address, part2_4dw);
     part2_entry.long_header = part2_4dw;
     part2_entry.beats       = part2_beats_r;
     part2_entry.last_dw     = part2_last_dw_r;
-    part2_entry.length      = part2_length_r;
+    part2_entry.retire      = 1'b1;
 
     incoming                = part2_push ? part2_entry : part1_entry;
+    incoming_length         = part2_push ? part2_length_r : part1_length;
   end
 
   // STAGE
+  tnb_egr_stage #(
+      .WIDTH(ENTRY_W)
+  ) u_stage (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (push),
+      .i_entry          (incoming),
+      .i_need_dw        (incoming_length),
+      .o_ready          (ready),
+      .i_grant          (i_grant),
+      .i_flush          (1'b0),
+      .o_valid          (o_stage_valid),
+      .o_entry          (head),
+      .o_need_dw        (o_need_dw),
+      .o_need_dw_granted(o_need_dw_granted)
+  );
+
+  // SECOND PART
   always_comb begin
-    head_valid_nxt  = head_valid_r;
-    head_nxt        = head_r;
-    spare_valid_nxt = spare_valid_r;
-    spare_nxt       = spare_r;
     part2_wait_nxt  = part2_wait_r;
     part2_ready_nxt = part2_wait_r && !part2_push;
-
-    if (!head_valid_r || i_grant) begin
-      head_valid_nxt = spare_valid_r || push;
-      head_nxt       = spare_valid_r ? spare_r : incoming;
-      if (spare_valid_r) begin
-        spare_valid_nxt = 1'b0;
-      end
-    end else if (push) begin
-      spare_valid_nxt = 1'b1;
-      spare_nxt       = incoming;
-    end
-
     if (take && split) begin
       part2_wait_nxt = 1'b1;
     end else if (part2_push) begin
@@ -187,24 +185,14 @@ module tnb_egr_post
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_valid_r  <= 1'b0;
-      spare_valid_r <= 1'b0;
       part2_wait_r  <= 1'b0;
       part2_ready_r <= 1'b0;
     end else begin
-      head_valid_r  <= head_valid_nxt;
-      spare_valid_r <= spare_valid_nxt;
       part2_wait_r  <= part2_wait_nxt;
       part2_ready_r <= part2_ready_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    head_r  <= head_nxt;
-    spare_r <= spare_nxt;
-  end
-
-  // SECOND PART
   // The +128 byte step is a full increment of address bits 63:7 with a register stage of its own,
   // which is why the second part is staged two cycles after the take at the earliest.
   always_ff @(posedge i_clk) begin
@@ -220,13 +208,11 @@ module tnb_egr_post
   end
 
   // OUTPUTS
-  assign o_stage_valid     = head_valid_r;
-  assign o_stage_hdr       = head_r.hdr;
-  assign o_stage_4dw       = head_r.long_header;
-  assign o_stage_beats     = head_r.beats;
-  assign o_stage_last_dw   = head_r.last_dw;
-  assign o_need_dw         = head_valid_r ? head_r.length : incoming.length;
-  assign o_need_dw_granted = spare_valid_r ? spare_r.length : incoming.length;
+  assign o_stage_hdr     = head.hdr;
+  assign o_stage_4dw     = head.long_header;
+  assign o_stage_beats   = head.beats;
+  assign o_stage_last_dw = head.last_dw;
+  assign o_stage_retire  = head.retire;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -246,36 +232,6 @@ module tnb_egr_post
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && part2_push));
 
-  a_grant_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> head_valid_r);
-
-  a_spare_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> head_valid_r);
-
-  a_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid_r && !i_grant |=> head_valid_r && $stable(
-      head_r
-  ));
-
-  a_spare_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spare_valid_r && !i_grant |=> spare_valid_r && $stable(
-      spare_r
-  ));
-
-  a_spare_moves_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spare_valid_r && i_grant |=> head_valid_r && !spare_valid_r && head_r == $past(
-      spare_r
-  ));
-
-  a_push_enters :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |=> (spare_valid_r ? spare_r : head_r) == $past(
-      incoming
-  ));
-
   a_part2_address_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part2_ready_r |-> part2_wait_r && $past(
       part2_wait_r
@@ -287,7 +243,7 @@ module tnb_egr_post
   a_entry_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> 7'(incoming.beats) == length_beats(
-      incoming.length
+      incoming_length
   ));
 
   a_part2_length :
