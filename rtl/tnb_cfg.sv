@@ -8,18 +8,23 @@ module tnb_cfg
     parameter logic [15:0] VENDOR_ID    = 16'hFEDC,
     parameter logic [15:0] DEVICE_ID    = 16'h0B01
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_loc_valid,
-    input  loc_req_t   i_loc_req,
-    output logic       o_loc_release,
-    output cfg_state_t o_cfg_state,
-    output logic       o_cpl_valid,
-    output loc_tlp_t   o_cpl_tlp,
-    input  logic       i_cpl_pop,
-    output logic       o_msg_valid,
-    output loc_tlp_t   o_msg_tlp,
-    input  logic       i_msg_pop
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_loc_valid,
+    input  loc_req_t                      i_loc_req,
+    output logic                          o_loc_release,
+    output cfg_state_t                    o_cfg_state,
+    output logic                          o_cpl_valid,
+    output loc_tlp_t                      o_cpl_tlp,
+    input  logic                          i_cpl_pop,
+    output logic                          o_msg_valid,
+    output loc_tlp_t                      o_msg_tlp,
+    input  logic                          i_msg_pop,
+    input  logic                          i_msg_started,
+    input  logic                          i_unexp_valid,
+    input  tlp_hdr_t                      i_unexp_hdr,
+    output logic       [TIMEOUT_US_W-1:0] o_timeout_us,
+    output logic                          o_all_ones
 );
 
   localparam int ACCESS_DW = 2;
@@ -45,12 +50,16 @@ module tnb_cfg
   ) ? i_loc_req.hdr[3][BAR0_SHIFT-1:2] : i_loc_req.hdr[2][BAR0_SHIFT-1:2];
 
   // A 3 DW header is logged with DW3 zero because the stream leaves that DW undefined
-  always_comb begin
-    error_hdr = i_loc_req.hdr;
-    if (req_dw0.fmt inside {FMT_3DW, FMT_3DW_DATA}) begin
-      error_hdr[3] = '0;
+  function automatic tlp_hdr_t logged_hdr(input tlp_hdr_t hdr);
+    tlp_hdr_t result;
+    result = hdr;
+    if (hdr[0][31:29] inside {FMT_3DW, FMT_3DW_DATA}) begin
+      result[3] = '0;
     end
-  end
+    return result;
+  endfunction
+
+  assign error_hdr = logged_hdr(i_loc_req.hdr);
 
   // STAGE 0 DECODE
   logic                   cfg_write;
@@ -208,6 +217,8 @@ module tnb_cfg
       .i_error          (error),
       .i_error_cause    (error_cause),
       .i_error_hdr      (error_hdr),
+      .i_unexp_valid    (i_unexp_valid),
+      .i_unexp_hdr      (logged_hdr(i_unexp_hdr)),
       .i_write_enable   (bar0_write_enable),
       .i_write_dw       (req_offset),
       .i_write_data     (i_loc_req.data),
@@ -217,7 +228,9 @@ module tnb_cfg
       .o_err_nonfatal   (err_nonfatal),
       .o_err_fatal      (err_fatal),
       .o_err_unsupported(err_unsupported),
-      .o_err_abort      (err_abort)
+      .o_err_abort      (err_abort),
+      .o_timeout_us     (o_timeout_us),
+      .o_all_ones       (o_all_ones)
   );
 
   // READ DATA
@@ -267,6 +280,7 @@ module tnb_cfg
       .o_msg_valid        (o_msg_valid),
       .o_msg_tlp          (o_msg_tlp),
       .i_msg_pop          (i_msg_pop),
+      .i_msg_started      (i_msg_started),
       .o_system_error_sent(system_error_sent)
   );
 
@@ -312,6 +326,13 @@ module tnb_cfg
 
   a_release_is_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loc_release == i_cpl_pop);
+
+  a_unexp_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_unexp_valid));
+
+  a_unexp_is_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unexp_valid |-> i_unexp_hdr[0][28:24] inside {TYPE_CPL, TYPE_CPL_LOCK});
 `endif
 
 endmodule

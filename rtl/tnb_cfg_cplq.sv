@@ -32,7 +32,8 @@ module tnb_cfg_cplq
     input  logic                    i_raise_fatal,
     output logic                    o_msg_valid,
     output loc_tlp_t                o_msg_tlp,
-    input  logic                    i_msg_pop,
+    input  logic                    i_msg_pop,            // message taken by the egress
+    input  logic                    i_msg_started,        // its header taken by TX
     output logic                    o_system_error_sent
 );
 
@@ -196,83 +197,88 @@ module tnb_cfg_cplq
   localparam logic [KIND_W-1:0] KIND_COR = 2'd0;
   localparam logic [KIND_W-1:0] KIND_NONFATAL = 2'd1;
   localparam logic [KIND_W-1:0] KIND_FATAL = 2'd2;
-  localparam int MSG_DEPTH = 4;  // one spare entry keeps the pointers a power of two
-  localparam int MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
+  localparam int MSG_SLOTS = 4;  // one spare slot keeps the pointers a power of two
+  localparam int SLOT_W = $clog2(MSG_SLOTS);
   localparam logic [4:0] TYPE_MSG_TO_ROOT = {TYPE_MSG_HI, 3'b000};
 
   // MESSAGE QUEUE
-  // Kinds queue in the order they were raised and each kind is held at most once, so the queue
-  // never overflows and the head stays put until the egress pops it.
+  // Kinds queue in the order they were raised. Each kind is held at most once, from its raise until
+  // its header is taken by TX, so at most three slots are in use. The egress takes a message at the
+  // take pointer, and the start of its header frees the kind at the free pointer. A local error and
+  // a correctable error from the tag tracker can be raised in one cycle, and the local one queues
+  // first.
+  logic [   KIND_W-1:0] slot_r        [MSG_SLOTS];
+  logic [   SLOT_W-1:0] write_ptr_r;
+  logic [   SLOT_W-1:0] write_ptr_nxt;
+  logic [   SLOT_W-1:0] take_ptr_r;
+  logic [   SLOT_W-1:0] take_ptr_nxt;
+  logic [   SLOT_W-1:0] free_ptr_r;
+  logic [   SLOT_W-1:0] free_ptr_nxt;
   logic [MSG_KINDS-1:0] pending_r;
   logic [MSG_KINDS-1:0] pending_nxt;
-  logic [MSG_KINDS-1:0] raise;
-  logic [MSG_KINDS-1:0] popped;
-  logic msg_push;
-  logic [KIND_W-1:0] msg_push_kind;
-  logic [KIND_W-1:0] msg_head_kind;
-  logic msg_full;
-  logic [MSG_COUNT_W-1:0] msg_count;
-  logic [MSG_COUNT_W-1:0] msg_free;
+  logic [MSG_KINDS-1:0] freed;
+  logic [MSG_KINDS-1:0] open_kinds;
+  logic                 push_local;
+  logic                 push_cor;
+  logic [   KIND_W-1:0] local_kind;
+  logic [   KIND_W-1:0] msg_head_kind;
+  logic [   KIND_W-1:0] started_kind;
 
-  always_comb begin
-    raise                = '0;
-    raise[KIND_COR]      = i_raise_cor;
-    raise[KIND_NONFATAL] = i_raise_nonfatal;
-    raise[KIND_FATAL]    = i_raise_fatal;
-  end
+  assign local_kind = i_raise_fatal ? KIND_FATAL : KIND_NONFATAL;
+  assign msg_head_kind = slot_r[take_ptr_r];
+  assign started_kind = slot_r[free_ptr_r];
 
+  // A kind whose header starts in this cycle is free again, so an error in that cycle is not lost
   always_comb begin
-    msg_push_kind = KIND_COR;
-    if (i_raise_nonfatal) begin
-      msg_push_kind = KIND_NONFATAL;
-    end
-    if (i_raise_fatal) begin
-      msg_push_kind = KIND_FATAL;
+    freed = '0;
+    if (i_msg_started) begin
+      freed[started_kind] = 1'b1;
     end
   end
 
-  // A kind popped in this cycle is free again, so an error in the same cycle is not lost
+  assign open_kinds = ~(pending_r & ~freed);
+  assign push_local = (i_raise_fatal || i_raise_nonfatal) && open_kinds[local_kind];
+  assign push_cor   = i_raise_cor && open_kinds[KIND_COR];
+
   always_comb begin
-    popped = '0;
-    if (i_msg_pop) begin
-      popped[msg_head_kind] = 1'b1;
+    write_ptr_nxt = write_ptr_r + SLOT_W'(push_local) + SLOT_W'(push_cor);
+    take_ptr_nxt  = take_ptr_r + SLOT_W'(i_msg_pop);
+    free_ptr_nxt  = free_ptr_r + SLOT_W'(i_msg_started);
+
+    pending_nxt   = pending_r & ~freed;
+    if (push_local) begin
+      pending_nxt[local_kind] = 1'b1;
     end
-  end
-
-  assign msg_push = (raise & ~(pending_r & ~popped)) != '0;
-
-  tnb_fifo #(
-      .WIDTH(KIND_W),
-      .DEPTH(MSG_DEPTH)
-  ) u_msg_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (msg_push),
-      .i_data (msg_push_kind),
-      .i_pop  (i_msg_pop),
-      .o_valid(o_msg_valid),
-      .o_data (msg_head_kind),
-      .o_full (msg_full),
-      .o_count(msg_count),
-      .o_free (msg_free)
-  );
-
-  always_comb begin
-    pending_nxt = pending_r & ~popped;
-    if (msg_push) begin
-      pending_nxt[msg_push_kind] = 1'b1;
+    if (push_cor) begin
+      pending_nxt[KIND_COR] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= '0;
+      write_ptr_r <= '0;
+      take_ptr_r  <= '0;
+      free_ptr_r  <= '0;
+      pending_r   <= '0;
     end else begin
-      pending_r <= pending_nxt;
+      write_ptr_r <= write_ptr_nxt;
+      take_ptr_r  <= take_ptr_nxt;
+      free_ptr_r  <= free_ptr_nxt;
+      pending_r   <= pending_nxt;
     end
   end
 
-  assign o_system_error_sent = i_msg_pop && (msg_head_kind != KIND_COR);
+  always_ff @(posedge i_clk) begin
+    if (push_local) begin
+      slot_r[write_ptr_r] <= local_kind;
+    end
+    if (push_cor) begin
+      slot_r[write_ptr_r+SLOT_W'(push_local)] <= KIND_COR;
+    end
+  end
+
+  assign o_msg_valid = (take_ptr_r != write_ptr_r);
+  assign o_system_error_sent = i_msg_started && (started_kind != KIND_COR);
 
   // MESSAGE HEADER
   tlp_dw0_t msg_dw0;
@@ -298,7 +304,7 @@ module tnb_cfg_cplq
   // The queue levels are read only by the assertions
   (* maybe_unused *) logic unused_bits;
 
-  assign unused_bits = ^{cpl_full, cpl_count, cpl_free, msg_full, msg_count, msg_free};
+  assign unused_bits = ^{cpl_full, cpl_count, cpl_free};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -308,20 +314,27 @@ module tnb_cfg_cplq
   a_cpl_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_pop |-> o_cpl_valid);
 
+  // Slots in use, from the free pointer to the write pointer, and messages not yet taken
+  logic [SLOT_W-1:0] sva_held;
+  logic [SLOT_W-1:0] sva_waiting;
+
+  assign sva_held    = write_ptr_r - free_ptr_r;
+  assign sva_waiting = write_ptr_r - take_ptr_r;
+
   a_msg_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_pop |-> o_msg_valid);
 
-  a_msg_one_raise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(raise));
+  a_msg_started_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_msg_started |-> sva_held != sva_waiting);
+
+  a_msg_one_local_raise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_raise_fatal && i_raise_nonfatal));
 
   a_msg_once_per_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_count == MSG_COUNT_W'($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_held) == $countones(
       pending_r
-  )));
-
-  a_msg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      msg_push |-> (!msg_full && (msg_free > MSG_COUNT_W'(MSG_DEPTH - MSG_KINDS))) || i_msg_pop);
+  ) && sva_waiting <= sva_held);
 
   a_msg_head_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,4 +1,4 @@
-// General block of BAR0 with the error log, the error counters and the error classes.
+// General block and per-side containment controls of BAR0, with error log, counters and classes.
 module tnb_cfg_regs
   import tnb_pkg::*;
 #(
@@ -6,21 +6,25 @@ module tnb_cfg_regs
     parameter int   SEG_SHIFT_W0 = 20,
     parameter int   SEG_SHIFT_W1 = 36
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_error,
-    input  cause_e                   i_error_cause,
-    input  tlp_hdr_t                 i_error_hdr,
-    input  logic     [          1:0] i_write_enable,     // per DW of the access
-    input  logic     [BAR0_DW_W-1:0] i_write_dw,
-    input  logic     [         63:0] i_write_data,
-    input  logic     [BAR0_DW_W-1:0] i_read_dw,
-    output logic     [         63:0] o_read_data,
-    output logic                     o_err_cor,
-    output logic                     o_err_nonfatal,
-    output logic                     o_err_fatal,
-    output logic                     o_err_unsupported,
-    output logic                     o_err_abort
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_error,
+    input  cause_e                      i_error_cause,
+    input  tlp_hdr_t                    i_error_hdr,
+    input  logic                        i_unexp_valid,      // from the tag tracker
+    input  tlp_hdr_t                    i_unexp_hdr,
+    input  logic     [             1:0] i_write_enable,     // per DW of the access
+    input  logic     [   BAR0_DW_W-1:0] i_write_dw,
+    input  logic     [            63:0] i_write_data,
+    input  logic     [   BAR0_DW_W-1:0] i_read_dw,
+    output logic     [            63:0] o_read_data,
+    output logic                        o_err_cor,
+    output logic                        o_err_nonfatal,
+    output logic                        o_err_fatal,
+    output logic                        o_err_unsupported,
+    output logic                        o_err_abort,
+    output logic     [TIMEOUT_US_W-1:0] o_timeout_us,
+    output logic                        o_all_ones
 );
 
   // REGISTER OFFSETS
@@ -30,6 +34,8 @@ module tnb_cfg_regs
   localparam logic [BAR0_DW_W-1:0] GEN_ERR_CAUSE = BAR0_GENERAL_DW + 12'h008;
   localparam logic [BAR0_DW_W-1:0] GEN_ERR_HDR = BAR0_GENERAL_DW + 12'h009;
   localparam logic [BAR0_DW_W-1:0] GEN_COUNTER = BAR0_GENERAL_DW + 12'h010;
+  localparam logic [BAR0_DW_W-1:0] CONT_CTRL = BAR0_GENERAL_DW + 12'h041;
+  localparam logic [BAR0_DW_W-1:0] CONT_TIMEOUT = BAR0_GENERAL_DW + 12'h050;
 
   // REGISTER CONTENT
   localparam logic [31:0] BLOCK_ID = 32'h544E_4201;
@@ -37,6 +43,9 @@ module tnb_cfg_regs
   localparam int SHIFT_W = 6;
   localparam int WINDOW1_LSB = 8;
   localparam int ACCESS_DW = 2;
+  localparam int ALL_ONES_BIT = 8;
+  localparam logic [TIMEOUT_US_W-1:0] TIMEOUT_MIN = TIMEOUT_US_W'(1);
+  localparam logic [TIMEOUT_US_W-1:0] TIMEOUT_MAX = TIMEOUT_US_W'(TIMEOUT_US_MAX);
 
   // COUNTERS
   localparam int COUNTERS = 4;
@@ -70,7 +79,7 @@ module tnb_cfg_regs
 
   assign o_err_fatal       = i_error && is_fatal;
   assign o_err_nonfatal    = i_error && is_nonfatal;
-  assign o_err_cor         = i_error && is_cor;
+  assign o_err_cor         = (i_error && is_cor) || i_unexp_valid;
   assign o_err_unsupported = i_error && is_nonfatal && (i_error_cause != CAUSE_BAR0_LENGTH);
   assign o_err_abort       = i_error && (i_error_cause == CAUSE_BAR0_LENGTH);
 
@@ -79,6 +88,10 @@ module tnb_cfg_regs
   logic [         31:0] write_word    [ACCESS_DW];
   logic                 clear_log;
   logic [ COUNTERS-1:0] clear_counter;
+  logic                 control_write;
+  logic [         31:0] control_word;
+  logic                 timeout_write;
+  logic [         31:0] timeout_word;
 
   assign write_dw[0]   = i_write_dw;
   assign write_dw[1]   = i_write_dw + 1'b1;
@@ -88,6 +101,10 @@ module tnb_cfg_regs
   always_comb begin
     clear_log     = 1'b0;
     clear_counter = '0;
+    control_write = 1'b0;
+    control_word  = '0;
+    timeout_write = 1'b0;
+    timeout_word  = '0;
     for (int d = 0; d < ACCESS_DW; d++) begin
       if (i_write_enable[d]) begin
         if (write_dw[d] == GEN_ERR_CAUSE && write_word[d][ERR_VALID]) begin
@@ -98,17 +115,30 @@ module tnb_cfg_regs
             clear_counter[c] = 1'b1;
           end
         end
+        if (write_dw[d] == CONT_CTRL) begin
+          control_write = 1'b1;
+          control_word  = write_word[d];
+        end
+        if (write_dw[d] == CONT_TIMEOUT) begin
+          timeout_write = 1'b1;
+          timeout_word  = write_word[d];
+        end
       end
     end
   end
 
   // ERROR LOG
+  // The log takes the local error before the tag tracker's. A clear and an error in one cycle leave
+  // the error logged, because the clear comes first.
   logic     log_valid_r;
   logic     log_valid_nxt;
   cause_e   log_cause_r;
   cause_e   log_cause_nxt;
   tlp_hdr_t log_hdr_r;
   tlp_hdr_t log_hdr_nxt;
+  logic     log_open;
+
+  assign log_open = !log_valid_r || clear_log;
 
   always_comb begin
     log_valid_nxt = log_valid_r;
@@ -121,10 +151,14 @@ module tnb_cfg_regs
       log_hdr_nxt   = '0;
     end
 
-    if (i_error && !log_valid_r) begin
+    if (i_error && log_open) begin
       log_valid_nxt = 1'b1;
       log_cause_nxt = i_error_cause;
       log_hdr_nxt   = i_error_hdr;
+    end else if (i_unexp_valid && log_open) begin
+      log_valid_nxt = 1'b1;
+      log_cause_nxt = CAUSE_UNEXPECTED_CPL;
+      log_hdr_nxt   = i_unexp_hdr;
     end
   end
 
@@ -141,9 +175,14 @@ module tnb_cfg_regs
   end
 
   // ERROR COUNTERS
-  logic [ COUNTERS-1:0] count_event;
+  // A local error and an unexpected completion can both count in CNT_UNEXP_CPL in one cycle. An
+  // event in the cycle of a clear is counted after the clear.
+  localparam int STEP_W = 2;
+
+  logic [   STEP_W-1:0] count_step  [COUNTERS];
   logic [COUNTER_W-1:0] counter_r   [COUNTERS];
   logic [COUNTER_W-1:0] counter_nxt [COUNTERS];
+  logic [  COUNTER_W:0] counter_sum [COUNTERS];
 
   // Only a posted write dropped for an invalid segment counts in CNT_SEG_DROP
   logic seg_write_drop;
@@ -153,20 +192,21 @@ module tnb_cfg_regs
   );
 
   always_comb begin
-    count_event                = '0;
-    count_event[CNT_MALFORMED] = o_err_fatal;
-    count_event[CNT_REFUSED]   = o_err_nonfatal && !seg_write_drop;
-    count_event[CNT_SEG_DROP]  = o_err_nonfatal && seg_write_drop;
-    count_event[CNT_UNEXP_CPL] = o_err_cor;
+    count_step[CNT_MALFORMED] = STEP_W'(o_err_fatal);
+    count_step[CNT_REFUSED]   = STEP_W'(o_err_nonfatal && !seg_write_drop);
+    count_step[CNT_SEG_DROP]  = STEP_W'(o_err_nonfatal && seg_write_drop);
+    count_step[CNT_UNEXP_CPL] = STEP_W'(i_error && is_cor) + STEP_W'(i_unexp_valid);
   end
 
   always_comb begin
     for (int c = 0; c < COUNTERS; c++) begin
-      counter_nxt[c] = counter_r[c];
+      counter_sum[c] = {1'b0, counter_r[c]} + (COUNTER_W + 1)'(count_step[c]);
       if (clear_counter[c]) begin
-        counter_nxt[c] = '0;
-      end else if (count_event[c] && (counter_r[c] != '1)) begin
-        counter_nxt[c] = counter_r[c] + 1'b1;
+        counter_nxt[c] = COUNTER_W'(count_step[c]);
+      end else if (counter_sum[c][COUNTER_W]) begin
+        counter_nxt[c] = '1;
+      end else begin
+        counter_nxt[c] = counter_sum[c][COUNTER_W-1:0];
       end
     end
   end
@@ -181,6 +221,49 @@ module tnb_cfg_regs
     end
   end
 
+  // CONTAINMENT CONTROLS
+  // Only ALL_ONES of CONT_CTRL and the completion timeout are built. ARM reads 0.
+  logic [TIMEOUT_US_W-1:0] timeout_r;
+  logic [TIMEOUT_US_W-1:0] timeout_nxt;
+  logic [TIMEOUT_US_W-1:0] timeout_value;
+  logic                    all_ones_r;
+  logic                    all_ones_nxt;
+  logic                    unused_control_bits;
+
+  assign timeout_value = timeout_word[TIMEOUT_US_W-1:0];
+  assign unused_control_bits = ^{control_word[31:ALL_ONES_BIT+1], control_word[ALL_ONES_BIT-1:0],
+                                 timeout_word[31:TIMEOUT_US_W]};
+
+  always_comb begin
+    timeout_nxt  = timeout_r;
+    all_ones_nxt = all_ones_r;
+    if (timeout_write) begin
+      if (timeout_value < TIMEOUT_MIN) begin
+        timeout_nxt = TIMEOUT_MIN;
+      end else if (timeout_value > TIMEOUT_MAX) begin
+        timeout_nxt = TIMEOUT_MAX;
+      end else begin
+        timeout_nxt = timeout_value;
+      end
+    end
+    if (control_write) begin
+      all_ones_nxt = control_word[ALL_ONES_BIT];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_r  <= TIMEOUT_MAX;
+      all_ones_r <= 1'b0;
+    end else begin
+      timeout_r  <= timeout_nxt;
+      all_ones_r <= all_ones_nxt;
+    end
+  end
+
+  assign o_timeout_us = timeout_r;
+  assign o_all_ones   = all_ones_r;
+
   // READS
   logic [BAR0_DW_W-1:0] read_dw  [ACCESS_DW];
   logic [         31:0] read_word[ACCESS_DW];
@@ -192,16 +275,18 @@ module tnb_cfg_regs
     for (int d = 0; d < ACCESS_DW; d++) begin
       read_word[d] = '0;
       case (read_dw[d])
-        GEN_ID:   read_word[d] = BLOCK_ID;
+        GEN_ID:       read_word[d] = BLOCK_ID;
         GEN_WINDOWS: begin
           read_word[d][0+:SHIFT_W]           = SHIFT_W'(SEG_SHIFT_W0);
           read_word[d][WINDOW1_LSB+:SHIFT_W] = SHIFT_W'(SEG_SHIFT_W1);
         end
-        GEN_SIDE: read_word[d][0] = SIDE;
+        GEN_SIDE:     read_word[d][0] = SIDE;
         GEN_ERR_CAUSE: begin
           read_word[d][ERR_VALID] = log_valid_r;
           read_word[d][3:0]       = log_cause_r;
         end
+        CONT_CTRL:    read_word[d][ALL_ONES_BIT] = all_ones_r;
+        CONT_TIMEOUT: read_word[d][TIMEOUT_US_W-1:0] = timeout_r;
         default: begin
         end
       endcase
@@ -236,6 +321,14 @@ module tnb_cfg_regs
   ) && $stable(
       log_hdr_r
   ));
+
+  a_unexp_logged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unexp_valid && !i_error && log_open |=> log_valid_r && log_cause_r == CAUSE_UNEXPECTED_CPL);
+
+  a_timeout_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timeout_r >= TIMEOUT_MIN && timeout_r <= TIMEOUT_MAX);
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     a_counter_saturates :

@@ -376,7 +376,7 @@ module tnb_cfg_space
       endcase
     end
 
-    // Error events come from other requests than the write, so they never meet it in one cycle
+    // Only an unexpected completion can meet a write in one cycle, and its status bit wins
     if (i_err_cor) begin
       cor_detected_nxt = 1'b1;
     end
@@ -526,12 +526,11 @@ module tnb_cfg_space
 
   a_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write |-> !(i_err_cor || i_err_nonfatal || i_err_fatal));
+      i_write |-> !(i_err_nonfatal || i_err_fatal));
 
+  // A correctable error from the tag tracker can come with any local error
   a_error_class_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_err_cor, i_err_nonfatal, i_err_fatal}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_err_nonfatal, i_err_fatal}));
 
   a_unsupported_is_nonfatal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
