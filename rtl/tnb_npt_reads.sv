@@ -1,0 +1,293 @@
+// Read state of the tag tracker, kept under the tag of each read's first piece, and its descriptors.
+module tnb_npt_reads
+  import tnb_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_open,                // first piece issued
+    input  logic      [    TAG_W-1:0] i_open_tag,
+    input  logic                      i_add,                 // later piece issued
+    input  logic      [    TAG_W-1:0] i_add_head,
+    input  logic                      i_issue_last,
+    input  logic                      i_issue_ro,
+    input  logic                      i_written,             // a piece's last part written
+    input  logic      [    TAG_W-1:0] i_written_head,
+    input  logic                      i_checked_data,        // accepted CplD, a cycle on
+    input  logic                      i_checked_error,       // accepted UR or CA
+    input  logic      [    TAG_W-1:0] i_checked_head,
+    input  answer_e                   i_checked_kind,
+    input  logic                      i_checked_poisoned,
+    input  logic      [ARRIVAL_W-1:0] i_checked_stamp,
+    input  logic                      i_expired,             // piece expired a cycle ago
+    input  logic      [    TAG_W-1:0] i_expired_head,
+    input  logic                      i_release,             // tag released a cycle ago
+    input  logic      [    TAG_W-1:0] i_release_head,
+    input  logic                      i_answer_started,
+    input  logic      [    TAG_W-1:0] i_answer_started_tag,
+    output logic                      o_end_error,           // read of i_checked_head ends
+    output logic                      o_end_expired,         // read of i_expired_head ends
+    output logic                      o_release_ok,
+    output logic                      o_release_last,        // frees a data answer's head
+    output logic                      o_release_pinned,      // frees the pinned tags
+    output logic      [     TAGS-1:0] o_open_reads,
+    output logic      [     TAGS-1:0] o_answered_reads,
+    output logic                      o_desc_valid,
+    output cpl_desc_t                 o_desc
+);
+
+  // STATES AND SIZES
+  typedef enum logic [1:0] {
+    READ_FREE   = 2'd0,
+    READ_WAIT   = 2'd1,
+    READ_DUE    = 2'd2,  // answer decided, descriptor not pushed yet
+    READ_QUEUED = 2'd3   // descriptor pushed, tags held until released
+  } read_state_e;
+
+  localparam int PIECES_W = 6;  // a 4 KB read is at most 33 pieces
+  localparam logic [PIECES_W-1:0] PIECES_ONE = 6'd1;
+
+  // Lowest set bit of a read vector
+  function automatic logic [TAG_W-1:0] first_set(input logic [TAGS-1:0] bits);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int r = TAGS - 1; r >= 0; r--) begin
+      if (bits[r]) begin
+        index = TAG_W'(r);
+      end
+    end
+    return index;
+  endfunction
+
+  // READ STATE
+  read_state_e read_state_r[TAGS];
+  read_state_e read_state_nxt[TAGS];
+  answer_e read_kind_r[TAGS];
+  answer_e read_kind_nxt[TAGS];
+  logic [PIECES_W-1:0] read_open_r[TAGS];  // pieces issued and not yet written
+  logic [PIECES_W-1:0] read_open_nxt[TAGS];
+  logic [PIECES_W-1:0] read_held_r[TAGS];  // pieces not yet released
+  logic [PIECES_W-1:0] read_held_nxt[TAGS];
+  logic [ARRIVAL_W-1:0] read_stamp_r[TAGS];  // stamp of the latest accepted part
+  logic [ARRIVAL_W-1:0] read_stamp_nxt[TAGS];
+  logic [TAGS-1:0] read_issued_r;  // last piece issued
+  logic [TAGS-1:0] read_issued_nxt;
+  logic [TAGS-1:0] read_poisoned_r;
+  logic [TAGS-1:0] read_poisoned_nxt;
+  logic [TAGS-1:0] read_ro_r;
+  logic [TAGS-1:0] read_ro_nxt;
+  logic [TAGS-1:0] read_started_r;  // first completion taken by the near TX
+  logic [TAGS-1:0] read_started_nxt;
+
+  // ENDINGS AND RELEASES
+  // The data of the last piece and the check come first, so an expiry of a read ended in the
+  // same cycle is dropped. A data answer frees its head tag with its last release, so a head
+  // tag is never reused while tags that name it are still held.
+  logic completing;
+
+  always_comb begin
+    completing = i_written && (read_state_r[i_written_head] == READ_WAIT)
+        && read_issued_r[i_written_head] && (read_open_r[i_written_head] == PIECES_ONE);
+    o_end_error = i_checked_error && (read_state_r[i_checked_head] == READ_WAIT);
+    o_end_expired = i_expired && (read_state_r[i_expired_head] == READ_WAIT)
+        && !(o_end_error && (i_checked_head == i_expired_head));
+
+    o_release_ok = i_release && (read_state_r[i_release_head] == READ_QUEUED);
+    o_release_last = o_release_ok && (read_kind_r[i_release_head] == ANSWER_DATA)
+        && (read_held_r[i_release_head] == PIECES_ONE);
+    o_release_pinned = o_release_ok && (read_kind_r[i_release_head] != ANSWER_DATA);
+  end
+
+  // DESCRIPTOR PICK
+  // Up to three reads can be answered in one cycle, so each waits in READ_DUE and a find-first
+  // pushes one descriptor per cycle
+  logic      [ TAGS-1:0] desc_candidates;
+  logic                  desc_pick_valid_r;
+  logic      [TAG_W-1:0] desc_pick_r;
+  logic                  desc_valid_r;
+  cpl_desc_t             desc_r;
+
+  always_comb begin
+    for (int r = 0; r < TAGS; r++) begin
+      desc_candidates[r] = (read_state_r[r] == READ_DUE);
+    end
+    if (desc_pick_valid_r) begin
+      desc_candidates[desc_pick_r] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_pick_valid_r <= 1'b0;
+      desc_valid_r      <= 1'b0;
+    end else begin
+      desc_pick_valid_r <= (desc_candidates != '0);
+      desc_valid_r      <= desc_pick_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    desc_pick_r <= first_set(desc_candidates);
+    if (desc_pick_valid_r) begin
+      desc_r.head_tag <= desc_pick_r;
+      desc_r.kind     <= read_kind_r[desc_pick_r];
+      desc_r.poisoned <= read_poisoned_r[desc_pick_r] && (read_kind_r[desc_pick_r] == ANSWER_DATA);
+      desc_r.bypass   <= read_ro_r[desc_pick_r] || (read_kind_r[desc_pick_r] != ANSWER_DATA);
+      desc_r.stamp    <= read_stamp_r[desc_pick_r];
+    end
+  end
+
+  assign o_desc_valid = desc_valid_r;
+  assign o_desc       = desc_r;
+
+  // READ NEXT STATE
+  // Same order as the tags: the last piece written, the issue, the check, the release, the
+  // expiry, and then the descriptor pick
+  always_comb begin
+    for (int r = 0; r < TAGS; r++) begin
+      read_state_nxt[r]    = read_state_r[r];
+      read_kind_nxt[r]     = read_kind_r[r];
+      read_open_nxt[r]     = read_open_r[r];
+      read_held_nxt[r]     = read_held_r[r];
+      read_stamp_nxt[r]    = read_stamp_r[r];
+      read_issued_nxt[r]   = read_issued_r[r];
+      read_poisoned_nxt[r] = read_poisoned_r[r];
+      read_ro_nxt[r]       = read_ro_r[r];
+      read_started_nxt[r]  = read_started_r[r];
+
+      if (i_written && (i_written_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
+        read_open_nxt[r] = read_open_r[r] - 1'b1;
+        if (completing) begin
+          read_state_nxt[r] = READ_DUE;
+          read_kind_nxt[r]  = ANSWER_DATA;
+        end
+      end
+
+      if (i_open && (i_open_tag == TAG_W'(r))) begin
+        read_state_nxt[r]    = READ_WAIT;
+        read_kind_nxt[r]     = ANSWER_DATA;
+        read_open_nxt[r]     = PIECES_ONE;
+        read_held_nxt[r]     = PIECES_ONE;
+        read_issued_nxt[r]   = i_issue_last;
+        read_stamp_nxt[r]    = '0;
+        read_poisoned_nxt[r] = 1'b0;
+        read_ro_nxt[r]       = i_issue_ro;
+        read_started_nxt[r]  = 1'b0;
+      end else if (i_add && (i_add_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
+        read_open_nxt[r]   = read_open_nxt[r] + 1'b1;
+        read_held_nxt[r]   = read_held_r[r] + 1'b1;
+        read_issued_nxt[r] = i_issue_last;
+      end
+
+      if (i_checked_data && (i_checked_head == TAG_W'(r)) && (read_state_nxt[r] == READ_WAIT)) begin
+        read_poisoned_nxt[r] = read_poisoned_r[r] || i_checked_poisoned;
+        read_stamp_nxt[r]    = i_checked_stamp;
+      end
+
+      if (o_end_error && (i_checked_head == TAG_W'(r))) begin
+        read_state_nxt[r] = READ_DUE;
+        read_kind_nxt[r]  = i_checked_kind;
+      end
+
+      if (o_release_ok && (i_release_head == TAG_W'(r))) begin
+        read_held_nxt[r] = read_held_r[r] - 1'b1;
+        if (o_release_pinned || o_release_last) begin
+          read_state_nxt[r] = READ_FREE;
+        end
+      end
+
+      if (o_end_expired && (i_expired_head == TAG_W'(r))) begin
+        read_state_nxt[r] = READ_DUE;
+        read_kind_nxt[r]  = ANSWER_SYNTH;
+      end
+
+      if (desc_pick_valid_r && (desc_pick_r == TAG_W'(r))) begin
+        read_state_nxt[r] = READ_QUEUED;
+      end
+
+      if (i_answer_started && (i_answer_started_tag == TAG_W'(r))) begin
+        read_started_nxt[r] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < TAGS; r++) begin
+        read_state_r[r] <= READ_FREE;
+      end
+    end else begin
+      read_state_r <= read_state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_kind_r     <= read_kind_nxt;
+    read_open_r     <= read_open_nxt;
+    read_held_r     <= read_held_nxt;
+    read_stamp_r    <= read_stamp_nxt;
+    read_issued_r   <= read_issued_nxt;
+    read_poisoned_r <= read_poisoned_nxt;
+    read_ro_r       <= read_ro_nxt;
+    read_started_r  <= read_started_nxt;
+  end
+
+  always_comb begin
+    for (int r = 0; r < TAGS; r++) begin
+      o_open_reads[r]     = (read_state_r[r] != READ_FREE);
+      o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
+    end
+  end
+
+  // UNUSED BITS
+  // The answer-started flags are kept for containment
+  logic unused_bits;
+
+  assign unused_bits = ^read_started_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [TAGS-1:0] pushed_r;  // descriptor pushed since the read opened
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+    end else begin
+      if (o_desc_valid) begin
+        pushed_r[o_desc.head_tag] <= 1'b1;
+      end
+      if (i_open) begin
+        pushed_r[i_open_tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_open_free_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open |-> read_state_r[i_open_tag] == READ_FREE);
+
+  a_add_waiting_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_add && read_state_r[i_add_head] == READ_WAIT |-> !read_issued_r[i_add_head]);
+
+  a_one_ending_per_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      completing |-> !(o_end_error && i_checked_head == i_written_head)
+      && !(o_end_expired && i_expired_head == i_written_head));
+
+  a_one_descriptor_per_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_valid |-> !pushed_r[o_desc.head_tag] && read_state_r[o_desc.head_tag] == READ_QUEUED);
+
+  a_release_answered_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_release_ok);
+
+  a_answer_started_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_answer_started |-> read_state_r[i_answer_started_tag] == READ_QUEUED);
+
+  a_data_release_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_ok && read_kind_r[i_release_head] == ANSWER_DATA |-> read_held_r[i_release_head] != '0);
+`endif
+
+endmodule
