@@ -1,0 +1,147 @@
+// Tag tracker of one read direction: proxy tags, completion buffer and answer emission.
+module tnb_npt
+  import tnb_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  cfg_state_t                    i_near_cfg,
+    input  cfg_state_t                    i_far_cfg,
+    input  logic       [TIMEOUT_US_W-1:0] i_timeout_us,
+    input  logic                          i_all_ones,
+    output logic                          o_tag_ready,
+    output logic       [       TAG_W-1:0] o_tag,
+    input  logic                          i_issue_valid,
+    input  npt_issue_t                    i_issue,
+    input  logic                          i_np_started,
+    input  logic       [       TAG_W-1:0] i_np_started_tag,
+    output logic                          o_np_abandon,
+    input  logic                          i_cpl_valid,
+    input  tlp_hdr_t                      i_cpl_hdr,
+    input  logic       [   ARRIVAL_W-1:0] i_cpl_stamp,
+    input  logic                          i_cpl_beat_valid,
+    input  logic       [      DATA_W-1:0] i_cpl_beat_data,
+    input  logic                          i_cpl_beat_last,
+    input  logic                          i_cpl_abort,
+    output logic                          o_unexp_valid,
+    output tlp_hdr_t                      o_unexp_hdr,
+    output logic                          o_desc_valid,
+    output cpl_desc_t                     o_desc,
+    input  logic                          i_head_valid,
+    input  cpl_desc_t                     i_head,
+    output logic                          o_head_pop,
+    output logic                          o_fcpl_valid,
+    output tlp_hdr_t                      o_fcpl_hdr,
+    output logic       [     BEATS_W-1:0] o_fcpl_beats,
+    output logic       [     BEAT_DW-1:0] o_fcpl_last_dw,
+    input  logic                          i_fcpl_pop,
+    output logic                          o_fcpl_pld_valid,
+    output logic       [      DATA_W-1:0] o_fcpl_pld_data,
+    input  logic                          i_fcpl_pld_pop,
+    input  logic                          i_fcpl_started
+);
+
+  // FILL, tags to buffer
+  logic              fill_valid;
+  logic [ TAG_W-1:0] fill_tag;
+  logic [       6:0] fill_dw;
+  logic [       6:0] fill_dws;
+  logic              part_written;
+  logic [ TAG_W-1:0] part_written_tag;
+
+  // BUFFER READS, emission to buffer
+  logic              rd_valid;
+  logic [LINE_W-1:0] rd_line;
+  logic              rd_stall;
+  logic [DATA_W-1:0] rd_data;
+
+  // RELEASES, emission to tags
+  logic              release_valid;
+  logic [ TAG_W-1:0] release_tag;
+  logic              answer_started;
+  logic [ TAG_W-1:0] answer_started_tag;
+
+  tnb_npt_tags u_tags (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_far_cfg           (i_far_cfg),
+      .i_timeout_us        (i_timeout_us),
+      .o_tag_ready         (o_tag_ready),
+      .o_tag               (o_tag),
+      .i_issue_valid       (i_issue_valid),
+      .i_issue             (i_issue),
+      .i_np_started        (i_np_started),
+      .i_np_started_tag    (i_np_started_tag),
+      .o_np_abandon        (o_np_abandon),
+      .i_cpl_valid         (i_cpl_valid),
+      .i_cpl_hdr           (i_cpl_hdr),
+      .i_cpl_stamp         (i_cpl_stamp),
+      .i_cpl_beat_valid    (i_cpl_beat_valid),
+      .i_cpl_beat_last     (i_cpl_beat_last),
+      .i_cpl_abort         (i_cpl_abort),
+      .o_fill_valid        (fill_valid),
+      .o_fill_tag          (fill_tag),
+      .o_fill_dw           (fill_dw),
+      .o_fill_dws          (fill_dws),
+      .i_part_written      (part_written),
+      .i_part_written_tag  (part_written_tag),
+      .o_unexp_valid       (o_unexp_valid),
+      .o_unexp_hdr         (o_unexp_hdr),
+      .o_desc_valid        (o_desc_valid),
+      .o_desc              (o_desc),
+      .i_release_valid     (release_valid),
+      .i_release_tag       (release_tag),
+      .i_answer_started    (answer_started),
+      .i_answer_started_tag(answer_started_tag)
+  );
+
+  tnb_npt_buf u_buf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cpl_valid       (i_cpl_valid),
+      .i_cpl_beat_valid  (i_cpl_beat_valid),
+      .i_cpl_beat_data   (i_cpl_beat_data),
+      .i_cpl_beat_last   (i_cpl_beat_last),
+      .i_cpl_abort       (i_cpl_abort),
+      .i_fill_valid      (fill_valid),
+      .i_fill_tag        (fill_tag),
+      .i_fill_dw         (fill_dw),
+      .i_fill_dws        (fill_dws),
+      .o_part_written    (part_written),
+      .o_part_written_tag(part_written_tag),
+      .i_rd_valid        (rd_valid),
+      .i_rd_line         (rd_line),
+      .o_rd_stall        (rd_stall),
+      .o_rd_data         (rd_data)
+  );
+
+  tnb_npt_emit u_emit (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_near_cfg          (i_near_cfg),
+      .i_all_ones          (i_all_ones),
+      .i_issue_valid       (i_issue_valid),
+      .i_issue             (i_issue),
+      .i_issue_tag         (o_tag),
+      .i_head_valid        (i_head_valid),
+      .i_head              (i_head),
+      .o_head_pop          (o_head_pop),
+      .o_rd_valid          (rd_valid),
+      .o_rd_line           (rd_line),
+      .i_rd_stall          (rd_stall),
+      .i_rd_data           (rd_data),
+      .o_release_valid     (release_valid),
+      .o_release_tag       (release_tag),
+      .o_answer_started    (answer_started),
+      .o_answer_started_tag(answer_started_tag),
+      .o_fcpl_valid        (o_fcpl_valid),
+      .o_fcpl_hdr          (o_fcpl_hdr),
+      .o_fcpl_beats        (o_fcpl_beats),
+      .o_fcpl_last_dw      (o_fcpl_last_dw),
+      .i_fcpl_pop          (i_fcpl_pop),
+      .o_fcpl_pld_valid    (o_fcpl_pld_valid),
+      .o_fcpl_pld_data     (o_fcpl_pld_data),
+      .i_fcpl_pld_pop      (i_fcpl_pld_pop),
+      .i_fcpl_started      (i_fcpl_started)
+  );
+
+endmodule

@@ -1,0 +1,791 @@
+// Emission of the tag tracker, turning eligible answer descriptors into completions for the requester.
+module tnb_npt_emit
+  import tnb_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  cfg_state_t               i_near_cfg,
+    input  logic                     i_all_ones,
+    input  logic                     i_issue_valid,
+    input  npt_issue_t               i_issue,
+    input  logic       [  TAG_W-1:0] i_issue_tag,
+    input  logic                     i_head_valid,
+    input  cpl_desc_t                i_head,
+    output logic                     o_head_pop,
+    output logic                     o_rd_valid,
+    output logic       [ LINE_W-1:0] o_rd_line,
+    input  logic                     i_rd_stall,
+    input  logic       [ DATA_W-1:0] i_rd_data,             // the cycle after an accepted read
+    output logic                     o_release_valid,
+    output logic       [  TAG_W-1:0] o_release_tag,
+    output logic                     o_answer_started,
+    output logic       [  TAG_W-1:0] o_answer_started_tag,
+    output logic                     o_fcpl_valid,
+    output tlp_hdr_t                 o_fcpl_hdr,
+    output logic       [BEATS_W-1:0] o_fcpl_beats,
+    output logic       [BEAT_DW-1:0] o_fcpl_last_dw,        // valid DWs of the last payload beat
+    input  logic                     i_fcpl_pop,
+    output logic                     o_fcpl_pld_valid,
+    output logic       [ DATA_W-1:0] o_fcpl_pld_data,
+    input  logic                     i_fcpl_pld_pop,
+    input  logic                     i_fcpl_started
+);
+
+  localparam int LANE_W = $clog2(BEAT_DW);
+  localparam int SLOT_W = $clog2(SLOT_LINES);
+  localparam int ADDR_W = 13;  // byte address in the 4 KB page, with the end of a read at 4096
+  localparam int CONTEXT_W = 64;
+  localparam int CMD_DEPTH = 2;
+  localparam int HDR_DEPTH = 8;
+  localparam int PLD_DEPTH = 8;
+  localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1);
+  localparam int HDR_COUNT_W = $clog2(HDR_DEPTH + 1);
+  localparam int STARTED_DEPTH = 4;
+  localparam int HEADS = 16;  // answers taken whose head tag is not yet released
+  localparam int HEAD_PTR_W = $clog2(HEADS) + 1;
+  localparam int SLOT_COUNT_W = 3;  // lines or beats of one completion, 1..4
+
+  // TYPES
+  // Read fields kept per tag, meaningful for the first piece of a read
+  typedef struct packed {
+    logic [15:0] requester_id;
+    logic [9:0]  tag;
+    logic [2:0]  tc;
+    logic        ido;
+    logic        ro;
+    logic        ns;
+    logic [11:0] read_addr;
+    logic [12:0] read_bytes;
+  } context_t;
+
+  // Answer being split into completions
+  typedef struct packed {
+    logic              from_buffer;     // data read from the buffer
+    logic              has_data;        // CplD, from the buffer or all ones
+    logic              ep;
+    logic [2:0]        status;
+    logic              mps256;
+    logic [15:0]       completer_id;
+    logic [15:0]       requester_id;
+    logic [9:0]        tag;
+    logic [2:0]        tc;
+    logic              ido;
+    logic              ro;
+    logic              ns;
+    logic [TAG_W-1:0]  head_tag;
+    logic [SLOT_W-1:0] head_last_line;  // last line of the first piece in its slot
+    logic [TAG_W-1:0]  head_next;       // tag of the second piece
+    logic [ADDR_W-1:0] end_addr;        // byte after the read
+    logic [ADDR_W-1:0] last_addr;       // last byte of the read
+  } read_t;
+
+  // Payload plan of one completion for the data side
+  typedef struct packed {
+    logic                    buffer;          // payload read from the buffer
+    logic                    data;            // completion with payload
+    logic [SLOT_COUNT_W-1:0] count;           // lines read, or beats of all-ones data
+    logic                    flush;           // the last beat needs a slot of its own
+    logic                    start;           // first completion of the read
+    logic                    last;            // last completion of the read
+    logic [TAG_W-1:0]        head_tag;
+    logic [SLOT_W-1:0]       head_last_line;
+    logic [TAG_W-1:0]        head_next;
+    logic [SLOT_W-1:0]       line;            // first line of the read in its slot
+    logic [LANE_W-1:0]       shift;           // lane of the read's first DW
+  } seq_cmd_t;
+
+  typedef struct packed {
+    logic [2:0][31:0]   hdr;       // DW0 in the low bits
+    logic [BEATS_W-1:0] beats;
+    logic [BEAT_DW-1:0] last_dw;
+    logic               first;     // first completion of its answer
+    logic [TAG_W-1:0]   head_tag;
+  } hdr_entry_t;
+
+  localparam int CMD_W = $bits(seq_cmd_t);
+  localparam int HDR_ENTRY_W = $bits(hdr_entry_t);
+  localparam int STARTED_W = 1 + TAG_W;
+
+  // Only the ID and the payload size of the configuration state are used
+  logic unused_cfg;
+
+  assign unused_cfg = ^{i_near_cfg.bar0_base, i_near_cfg.bar2_base, i_near_cfg.bar4_base,
+                        i_near_cfg.mem_enable, i_near_cfg.master_enable, i_near_cfg.mrrs,
+                        i_near_cfg.ext_tag, i_near_cfg.ro_enable, i_near_cfg.ns_enable};
+
+  // ISSUE
+  // The issue is registered before the context row and the links are written. A
+  // descriptor for the tag can only follow after the piece's completions, long after.
+  logic                  issue_valid_r;
+  logic     [ TAG_W-1:0] issue_tag_r;
+  logic                  issue_first_r;
+  logic     [       6:0] issue_dw_r;  // piece address bits 8:2
+  logic     [       6:0] issue_dws_r;  // piece DWs modulo 128
+  context_t              issue_context_r;
+  logic     [ TAG_W-1:0] prev_tag_r;  // tag of the last piece issued
+  logic     [SLOT_W-1:0] issue_last_line;
+
+  // Only the read fields and the piece position are kept
+  logic                  unused_issue;
+
+  assign unused_issue = ^{i_issue.last, i_issue.piece_dw[11:9], i_issue.piece_dws[7],
+                          i_issue.piece_la, i_issue.piece_bytes};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+      prev_tag_r    <= '0;
+    end else begin
+      issue_valid_r <= i_issue_valid;
+      if (issue_valid_r) begin
+        prev_tag_r <= issue_tag_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue_valid) begin
+      issue_tag_r                  <= i_issue_tag;
+      issue_first_r                <= i_issue.first;
+      issue_dw_r                   <= i_issue.piece_dw[8:2];
+      issue_dws_r                  <= i_issue.piece_dws[6:0];
+      issue_context_r.requester_id <= i_issue.requester_id;
+      issue_context_r.tag          <= i_issue.tag;
+      issue_context_r.tc           <= i_issue.tc;
+      issue_context_r.ido          <= i_issue.ido;
+      issue_context_r.ro           <= i_issue.ro;
+      issue_context_r.ns           <= i_issue.ns;
+      issue_context_r.read_addr    <= i_issue.read_addr;
+      issue_context_r.read_bytes   <= i_issue.read_bytes;
+    end
+  end
+
+  // Line of the piece's last DW, computed modulo 128 DWs, which is exact inside its slot
+  assign issue_last_line = SLOT_W'((issue_dw_r + issue_dws_r - 7'd1) >> LANE_W);
+
+  // LINKS
+  // Per tag, the tag of the next piece of its read and the last line of the piece in
+  // its slot. Both sit in flops so that the line walk steps to the next piece without
+  // a RAM read.
+  logic [ TAG_W-1:0] link_next_r     [TAGS];
+  logic [SLOT_W-1:0] link_last_line_r[TAGS];
+
+  always_ff @(posedge i_clk) begin
+    if (issue_valid_r) begin
+      link_last_line_r[issue_tag_r] <= issue_last_line;
+      if (!issue_first_r) begin
+        link_next_r[prev_tag_r] <= issue_tag_r;
+      end
+    end
+  end
+
+  // CONTEXT RAM
+  logic                     context_ren;
+  logic     [    TAG_W-1:0] context_raddr;
+  logic     [CONTEXT_W-1:0] context_rdata;
+  context_t                 context_row;
+
+  tnb_ram_1r1w #(
+      .DEPTH(TAGS),
+      .WIDTH(CONTEXT_W)
+  ) u_context (
+      .i_clk  (i_clk),
+      .i_wen  (i_rst_n && issue_valid_r),
+      .i_waddr(issue_tag_r),
+      .i_wdata(CONTEXT_W'(issue_context_r)),
+      .i_ren  (context_ren),
+      .i_raddr(context_raddr),
+      .o_rdata(context_rdata)
+  );
+
+  assign context_row = context_t'(context_rdata[$bits(context_t)-1:0]);
+
+  // Spare bits of the context row
+  logic unused_context;
+
+  assign unused_context = ^context_rdata[CONTEXT_W-1:$bits(context_t)];
+
+  // TAKE
+  // The descriptor is popped while its context row is read. The pop looks only at
+  // registered state, and a descriptor that cannot move on reads its row again, so the
+  // row is on the RAM output in the cycle it moves.
+  logic      take_valid_r;
+  cpl_desc_t take_desc_r;
+  logic      take_all_ones_r;
+  logic      take_move;
+  logic      take_hold;
+  logic      read_valid_r;
+  logic      head_room;
+
+  // Ordering fields are used by ord only
+  logic      unused_head;
+
+  assign unused_head = ^{i_head.bypass, i_head.stamp, take_desc_r.bypass, take_desc_r.stamp};
+
+  assign take_move = take_valid_r && !read_valid_r && head_room;
+  assign take_hold = take_valid_r && !take_move;
+  assign o_head_pop = i_head_valid && !take_hold;
+  assign context_ren = i_rst_n && (o_head_pop || take_hold);
+  assign context_raddr = take_hold ? take_desc_r.head_tag : i_head.head_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= 1'b0;
+    end else begin
+      take_valid_r <= o_head_pop || take_hold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_head_pop) begin
+      take_desc_r     <= i_head;
+      take_all_ones_r <= i_all_ones;
+    end
+  end
+
+  // READ
+  // One answer at a time is split here into completions at multiples of the MPS, one
+  // completion per cycle. plan_addr_r is the first byte of the next completion.
+  read_t              read_r;
+  read_t              read_nxt;
+  logic  [ADDR_W-1:0] plan_addr_r;
+  logic               plan_first_r;
+  logic               plan_last;
+  logic               plan_move;
+  logic  [ADDR_W-1:0] plan_next_addr;
+  logic               cpl_take;
+
+  always_comb begin
+    read_nxt                = '0;
+    read_nxt.from_buffer    = (take_desc_r.kind == ANSWER_DATA);
+    read_nxt.has_data       = read_nxt.from_buffer || take_all_ones_r;
+    read_nxt.ep             = read_nxt.from_buffer && take_desc_r.poisoned;
+    read_nxt.status         = CPL_SC;
+    read_nxt.mps256         = (mps_bytes(i_near_cfg.mps) == 9'd256);
+    read_nxt.completer_id   = i_near_cfg.id;
+    read_nxt.requester_id   = context_row.requester_id;
+    read_nxt.tag            = context_row.tag;
+    read_nxt.tc             = context_row.tc;
+    read_nxt.ido            = context_row.ido;
+    read_nxt.ro             = context_row.ro;
+    read_nxt.ns             = context_row.ns;
+    read_nxt.head_tag       = take_desc_r.head_tag;
+    read_nxt.head_last_line = link_last_line_r[take_desc_r.head_tag];
+    read_nxt.head_next      = link_next_r[take_desc_r.head_tag];
+    read_nxt.end_addr       = ADDR_W'(context_row.read_addr) + context_row.read_bytes;
+    read_nxt.last_addr      = ADDR_W'(context_row.read_addr) + context_row.read_bytes - 1'b1;
+
+    // A synthesized answer is all-ones data or one Completer Abort
+    case (take_desc_r.kind)
+      ANSWER_UR: begin
+        read_nxt.status   = CPL_UR;
+        read_nxt.has_data = 1'b0;
+      end
+      ANSWER_CA: begin
+        read_nxt.status   = CPL_CA;
+        read_nxt.has_data = 1'b0;
+      end
+      ANSWER_SYNTH: begin
+        read_nxt.status = take_all_ones_r ? CPL_SC : CPL_CA;
+      end
+      ANSWER_DATA: begin
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // A completion is the last when it starts in the MPS block of the read's last byte
+  always_comb begin
+    if (read_r.mps256) begin
+      plan_last      = !read_r.has_data || (plan_addr_r[12:8] == read_r.last_addr[12:8]);
+      plan_next_addr = {plan_addr_r[12:8] + 5'd1, 8'h00};
+    end else begin
+      plan_last      = !read_r.has_data || (plan_addr_r[12:7] == read_r.last_addr[12:7]);
+      plan_next_addr = {plan_addr_r[12:7] + 6'd1, 7'h00};
+    end
+  end
+
+  assign plan_move = read_valid_r && cpl_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else if (take_move) begin
+      read_valid_r <= 1'b1;
+    end else if (plan_move && plan_last) begin
+      read_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_move) begin
+      read_r       <= read_nxt;
+      plan_addr_r  <= ADDR_W'(context_row.read_addr);
+      plan_first_r <= 1'b1;
+    end else if (plan_move) begin
+      plan_addr_r  <= plan_next_addr;
+      plan_first_r <= 1'b0;
+    end
+  end
+
+  // COMPLETION ARITHMETIC
+  // Every completion but the first starts on an MPS boundary, so its Lower Address is
+  // zero and its lanes need no rotation.
+  logic                            cpl_valid_r;
+  read_t                           cpl_read_r;
+  logic         [      ADDR_W-1:0] cpl_addr_r;
+  logic                            cpl_first_r;
+  logic                            cpl_last_r;
+  logic                            cpl_push;
+  logic                            hdr_full;
+  logic                            cmd_full;
+
+  logic         [             5:0] cpl_lo_dw;  // first and last DW inside the MPS block
+  logic         [             5:0] cpl_hi_dw;
+  logic         [             6:0] cpl_length;
+  logic         [             1:0] cpl_lo_line;
+  logic         [             1:0] cpl_hi_line;
+  logic         [SLOT_COUNT_W-1:0] cpl_lines;
+  logic         [SLOT_COUNT_W-1:0] cpl_beats;
+  logic         [      LANE_W-1:0] cpl_shift;
+  logic         [      ADDR_W-1:0] cpl_byte_count;
+  logic         [     BEAT_DW-1:0] cpl_last_dw;
+  tlp_dw0_t                        cpl_dw0;
+  tlp_cpl_dw1_t                    cpl_dw1;
+  tlp_cpl_dw2_t                    cpl_dw2;
+  hdr_entry_t                      hdr_in;
+  seq_cmd_t                        cmd_in;
+
+  assign cpl_push = cpl_valid_r && !hdr_full && !cmd_full;
+  assign cpl_take = !cpl_valid_r || cpl_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_valid_r <= 1'b0;
+    end else if (cpl_take) begin
+      cpl_valid_r <= plan_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (plan_move) begin
+      cpl_read_r  <= read_r;
+      cpl_addr_r  <= plan_addr_r;
+      cpl_first_r <= plan_first_r;
+      cpl_last_r  <= plan_last;
+    end
+  end
+
+  always_comb begin
+    if (cpl_read_r.mps256) begin
+      cpl_lo_dw   = cpl_first_r ? cpl_addr_r[7:2] : 6'd0;
+      cpl_hi_dw   = cpl_last_r ? cpl_read_r.last_addr[7:2] : 6'd63;
+      cpl_lo_line = cpl_first_r ? cpl_addr_r[7:6] : 2'd0;
+      cpl_hi_line = cpl_last_r ? cpl_read_r.last_addr[7:6] : 2'd3;
+    end else begin
+      cpl_lo_dw   = cpl_first_r ? {1'b0, cpl_addr_r[6:2]} : 6'd0;
+      cpl_hi_dw   = cpl_last_r ? {1'b0, cpl_read_r.last_addr[6:2]} : 6'd31;
+      cpl_lo_line = cpl_first_r ? {1'b0, cpl_addr_r[6]} : 2'd0;
+      cpl_hi_line = cpl_last_r ? {1'b0, cpl_read_r.last_addr[6]} : 2'd1;
+    end
+
+    cpl_length     = {1'b0, cpl_hi_dw} - {1'b0, cpl_lo_dw} + 7'd1;
+    cpl_lines      = {1'b0, cpl_hi_line} - {1'b0, cpl_lo_line} + 3'd1;
+    cpl_beats      = cpl_length[6:4] + SLOT_COUNT_W'(cpl_length[3:0] != '0);
+    cpl_last_dw    = (cpl_length[3:0] == '0) ? '1 : ~({BEAT_DW{1'b1}} << cpl_length[3:0]);
+    cpl_shift      = cpl_first_r ? cpl_addr_r[5:2] : '0;
+    cpl_byte_count = cpl_read_r.end_addr - cpl_addr_r;
+  end
+
+  // HEADER
+  always_comb begin
+    cpl_dw0               = '0;
+    cpl_dw0.fmt           = cpl_read_r.has_data ? FMT_3DW_DATA : FMT_3DW;
+    cpl_dw0.kind          = TYPE_CPL;
+    cpl_dw0.tag9          = cpl_read_r.tag[9];
+    cpl_dw0.tc            = cpl_read_r.tc;
+    cpl_dw0.tag8          = cpl_read_r.tag[8];
+    cpl_dw0.ido           = cpl_read_r.ido;
+    cpl_dw0.ep            = cpl_read_r.ep;
+    cpl_dw0.ro            = cpl_read_r.ro;
+    cpl_dw0.ns            = cpl_read_r.ns;
+    cpl_dw0.length        = cpl_read_r.has_data ? LENGTH_W'(cpl_length) : '0;
+
+    cpl_dw1               = '0;
+    cpl_dw1.completer_id  = cpl_read_r.completer_id;
+    cpl_dw1.status        = cpl_read_r.status;
+    cpl_dw1.byte_count    = cpl_byte_count[11:0];  // 4096 is sent as 0
+
+    cpl_dw2               = '0;
+    cpl_dw2.requester_id  = cpl_read_r.requester_id;
+    cpl_dw2.tag           = cpl_read_r.tag[7:0];
+    cpl_dw2.lower_address = cpl_addr_r[6:0];
+
+    hdr_in                = '0;
+    hdr_in.hdr            = {cpl_dw2, cpl_dw1, cpl_dw0};
+    hdr_in.beats          = cpl_read_r.has_data ? BEATS_W'(cpl_beats) : '0;
+    hdr_in.last_dw        = cpl_read_r.has_data ? cpl_last_dw : '0;
+    hdr_in.first          = cpl_first_r;
+    hdr_in.head_tag       = cpl_read_r.head_tag;
+
+    cmd_in                = '0;
+    cmd_in.buffer         = cpl_read_r.from_buffer;
+    cmd_in.data           = cpl_read_r.has_data;
+    cmd_in.count          = cpl_read_r.from_buffer ? cpl_lines : cpl_beats;
+    cmd_in.flush          = (cpl_shift != '0) && (cpl_beats == cpl_lines) && (cpl_lines != 3'd1);
+    cmd_in.start          = cpl_first_r;
+    cmd_in.last           = cpl_last_r;
+    cmd_in.head_tag       = cpl_read_r.head_tag;
+    cmd_in.head_last_line = cpl_read_r.head_last_line;
+    cmd_in.head_next      = cpl_read_r.head_next;
+    cmd_in.line           = cpl_addr_r[8:6];
+    cmd_in.shift          = cpl_shift;
+  end
+
+  // HEADER AND COMMAND FIFOS
+  // A header waits in its FIFO until its last payload beat is in the payload FIFO.
+  logic                                 hdr_valid;
+  logic       [        HDR_ENTRY_W-1:0] hdr_data;
+  hdr_entry_t                           hdr_head;
+  logic       [        HDR_COUNT_W-1:0] hdr_count;
+  logic       [        HDR_COUNT_W-1:0] hdr_free;
+  logic                                 cmd_valid;
+  logic       [              CMD_W-1:0] cmd_data;
+  seq_cmd_t                             cmd_head;
+  logic                                 cmd_pop;
+  logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
+  logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_free;
+
+  tnb_fifo #(
+      .WIDTH(HDR_ENTRY_W),
+      .DEPTH(HDR_DEPTH)
+  ) u_hdr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cpl_push),
+      .i_data (hdr_in),
+      .i_pop  (i_fcpl_pop),
+      .o_valid(hdr_valid),
+      .o_data (hdr_data),
+      .o_full (hdr_full),
+      .o_count(hdr_count),
+      .o_free (hdr_free)
+  );
+
+  tnb_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cpl_push),
+      .i_data (cmd_in),
+      .i_pop  (cmd_pop),
+      .o_valid(cmd_valid),
+      .o_data (cmd_data),
+      .o_full (cmd_full),
+      .o_count(cmd_count),
+      .o_free (cmd_free)
+  );
+
+  assign hdr_head = hdr_entry_t'(hdr_data);
+  assign cmd_head = seq_cmd_t'(cmd_data);
+
+  // PAYLOAD
+  logic [PLD_COUNT_W-1:0] pld_count;
+  logic                   cpl_done;
+  logic [      TAG_W-1:0] link_tag;
+  logic                   tag_done;
+  logic                   head_done;
+  logic [      TAG_W-1:0] done_tag;
+
+  tnb_npt_emit_data #(
+      .PLD_DEPTH(PLD_DEPTH)
+  ) u_data (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cmd_valid         (cmd_valid),
+      .i_cmd_buffer        (cmd_head.buffer),
+      .i_cmd_data          (cmd_head.data),
+      .i_cmd_count         (cmd_head.count),
+      .i_cmd_flush         (cmd_head.flush),
+      .i_cmd_start         (cmd_head.start),
+      .i_cmd_last          (cmd_head.last),
+      .i_cmd_head_tag      (cmd_head.head_tag),
+      .i_cmd_head_last_line(cmd_head.head_last_line),
+      .i_cmd_head_next     (cmd_head.head_next),
+      .i_cmd_line          (cmd_head.line),
+      .i_cmd_shift         (cmd_head.shift),
+      .o_cmd_pop           (cmd_pop),
+      .o_link_tag          (link_tag),
+      .i_link_next         (link_next_r[link_tag]),
+      .i_link_last_line    (link_last_line_r[link_tag]),
+      .o_rd_valid          (o_rd_valid),
+      .o_rd_line           (o_rd_line),
+      .i_rd_stall          (i_rd_stall),
+      .i_rd_data           (i_rd_data),
+      .o_tag_done          (tag_done),
+      .o_head_done         (head_done),
+      .o_done_tag          (done_tag),
+      .o_cpl_done          (cpl_done),
+      .o_pld_valid         (o_fcpl_pld_valid),
+      .o_pld_data          (o_fcpl_pld_data),
+      .i_pld_pop           (i_fcpl_pld_pop),
+      .o_pld_count         (pld_count)
+  );
+
+  // SHOWN HEADERS
+  // Headers whose payload is complete, counted in the cycle their last beat is pushed
+  logic [HDR_COUNT_W-1:0] ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      ready_r <= ready_r + HDR_COUNT_W'(cpl_done) - HDR_COUNT_W'(i_fcpl_pop);
+    end
+  end
+
+  assign o_fcpl_valid   = (ready_r != '0);
+  assign o_fcpl_hdr     = {32'h0, hdr_head.hdr};
+  assign o_fcpl_beats   = hdr_head.beats;
+  assign o_fcpl_last_dw = hdr_head.last_dw;
+
+  // ANSWER STARTED
+  // A popped header waits in the egress stage until TX takes it, in pop order.
+  logic                               started_valid;
+  logic [              STARTED_W-1:0] started_data;
+  logic                               started_full;
+  logic [$clog2(STARTED_DEPTH+1)-1:0] started_count;
+  logic [$clog2(STARTED_DEPTH+1)-1:0] started_free;
+  logic                               answer_start;
+  logic                               answer_started_r;
+  logic [                  TAG_W-1:0] answer_started_tag_r;
+
+  tnb_fifo #(
+      .WIDTH(STARTED_W),
+      .DEPTH(STARTED_DEPTH)
+  ) u_started_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_fcpl_pop),
+      .i_data ({hdr_head.first, hdr_head.head_tag}),
+      .i_pop  (i_fcpl_started),
+      .o_valid(started_valid),
+      .o_data (started_data),
+      .o_full (started_full),
+      .o_count(started_count),
+      .o_free (started_free)
+  );
+
+  assign answer_start = i_fcpl_started && started_data[TAG_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_started_r <= 1'b0;
+    end else begin
+      answer_started_r <= answer_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fcpl_started) begin
+      answer_started_tag_r <= started_data[TAG_W-1:0];
+    end
+  end
+
+  assign o_answer_started     = answer_started_r;
+  assign o_answer_started_tag = answer_started_tag_r;
+
+  // HEAD TAGS AND RELEASE
+  // A tag of a later piece is released when its last line has been read. The head tag
+  // is released only once its lines are read and the first completion of its answer
+  // has started on TX, so that the started report always names a read still held.
+  // Answers pass both points in the order they were taken.
+  logic [     TAG_W-1:0] head_ring_r    [HEADS];
+  logic [HEAD_PTR_W-1:0] head_push_r;
+  logic [HEAD_PTR_W-1:0] head_done_r;
+  logic [HEAD_PTR_W-1:0] head_start_r;
+  logic [HEAD_PTR_W-1:0] head_release_r;
+  logic                  head_release;
+  logic                  release_r;
+  logic [     TAG_W-1:0] release_tag_r;
+
+  assign head_room = (HEAD_PTR_W'(head_push_r - head_release_r) != HEAD_PTR_W'(HEADS));
+  // A later piece's release goes first, and the head waits for a free cycle
+  assign head_release = (head_release_r != head_done_r) && (head_release_r != head_start_r)
+      && !tag_done;
+
+  always_ff @(posedge i_clk) begin
+    if (take_move) begin
+      head_ring_r[head_push_r[HEAD_PTR_W-2:0]] <= take_desc_r.head_tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_push_r    <= '0;
+      head_done_r    <= '0;
+      head_start_r   <= '0;
+      head_release_r <= '0;
+      release_r      <= 1'b0;
+    end else begin
+      head_push_r    <= head_push_r + HEAD_PTR_W'(take_move);
+      head_done_r    <= head_done_r + HEAD_PTR_W'(head_done);
+      head_start_r   <= head_start_r + HEAD_PTR_W'(answer_start);
+      head_release_r <= head_release_r + HEAD_PTR_W'(head_release);
+      release_r      <= tag_done || head_release;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tag_done) begin
+      release_tag_r <= done_tag;
+    end else if (head_release) begin
+      release_tag_r <= head_ring_r[head_release_r[HEAD_PTR_W-2:0]];
+    end
+  end
+
+  assign o_release_valid = release_r;
+  assign o_release_tag   = release_tag_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Beats of headers already popped that are still in the payload FIFO
+  logic [PLD_COUNT_W:0] owed_beats_r;
+  logic [PLD_COUNT_W:0] owed_beats_now;
+  logic [TAGS-1:0] held_r;  // issued and not yet released by the emission
+  logic [ADDR_W-1:0] next_byte_count_r;  // Byte Count the next completion of the answer must carry
+  logic [ADDR_W-1:0] cpl_delivered;
+
+  assign owed_beats_now = owed_beats_r + (i_fcpl_pop ? (PLD_COUNT_W + 1)'(hdr_head.beats) : '0);
+  assign cpl_delivered  = ADDR_W'({cpl_length, 2'b00}) - ADDR_W'(cpl_addr_r[1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_beats_r <= '0;
+      held_r       <= '0;
+    end else begin
+      owed_beats_r <= owed_beats_now - (PLD_COUNT_W + 1)'(i_fcpl_pld_pop);
+      if (o_release_valid) begin
+        held_r[o_release_tag] <= 1'b0;
+      end
+      if (i_issue_valid) begin
+        held_r[i_issue_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_push) begin
+      next_byte_count_r <= cpl_byte_count - cpl_delivered;
+    end
+  end
+
+  // Descriptor and issue inputs
+  a_head_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
+
+  a_head_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_valid |-> !$isunknown(
+      {i_head.head_tag, i_head.kind, i_head.poisoned}
+  ));
+
+  a_issue_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !$isunknown(
+      {i_issue_tag, i_issue.first}
+  ));
+
+  a_answer_of_held_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> held_r[i_head.head_tag]);
+
+  // Completion arithmetic
+  a_read_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_move |-> context_row.read_bytes != '0
+    && 13'(context_row.read_addr) + context_row.read_bytes <= 13'd4096);
+
+  a_length_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_push && cpl_read_r.has_data |-> cpl_length != '0
+    && cpl_length <= (cpl_read_r.mps256 ? 7'd64 : 7'd32));
+
+  a_byte_count_covers_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_push && cpl_read_r.has_data |-> (cpl_last_r
+    ? cpl_delivered >= cpl_byte_count && cpl_delivered - cpl_byte_count <= 13'd3
+    : cpl_delivered < cpl_byte_count));
+
+  a_byte_count_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_push && !cpl_first_r |-> cpl_byte_count == next_byte_count_r && cpl_addr_r[6:0] == '0);
+
+  a_one_cpl_without_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_push && !cpl_read_r.has_data |-> cpl_first_r && cpl_last_r);
+
+  a_slots_cover_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cpl_push && cpl_read_r.from_buffer |-> (cpl_shift == '0
+    ? cpl_lines == cpl_beats
+    : cpl_lines == cpl_beats || cpl_lines == cpl_beats + 1'b1));
+
+  // Buffer reads and releases
+  a_rd_of_held_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_valid |-> held_r[o_rd_line[LINE_W-1:SLOT_W]]);
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid |-> held_r[o_release_tag]);
+
+  // FIFOs and the output handshake
+  a_shown_with_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fcpl_valid |-> (PLD_COUNT_W + 1)'(pld_count)
+    >= owed_beats_r + (PLD_COUNT_W + 1)'(hdr_head.beats));
+
+  a_ready_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r <= hdr_count && hdr_count + hdr_free == HDR_COUNT_W'(HDR_DEPTH));
+
+  a_shown_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_valid |-> hdr_valid);
+
+  a_fcpl_pop_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pop |-> o_fcpl_valid);
+
+  a_fcpl_pld_pop_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pld_pop |-> owed_beats_now != '0);
+
+  a_started_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_started |-> started_valid);
+
+  a_started_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fcpl_pop |-> !started_full || i_fcpl_started);
+
+  // Head tags pass the walk and the start in the order they were taken
+  a_head_done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_done |-> head_done_r != head_push_r
+    && done_tag == head_ring_r[head_done_r[HEAD_PTR_W-2:0]]);
+
+  a_answer_start_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    answer_start |-> head_start_r != head_push_r
+    && started_data[TAG_W-1:0] == head_ring_r[head_start_r[HEAD_PTR_W-2:0]]);
+
+  a_head_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    HEAD_PTR_W'(head_done_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
+    && HEAD_PTR_W'(head_start_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
+    && HEAD_PTR_W'(head_push_r - head_release_r) <= HEAD_PTR_W'(HEADS));
+
+  a_fifo_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_count + cmd_free == 2'(CMD_DEPTH) && started_count + started_free == 3'(STARTED_DEPTH));
+`endif
+
+endmodule
