@@ -99,6 +99,11 @@ elab:
 # is added as a group with GROUPS += name and its own name_TOPLEVEL, name_FILELIST, name_MODULES
 # and name_DIR.
 GROUPS := top
+GROUPS += npt
+npt_TOPLEVEL := tnb_npt
+npt_FILELIST := rtl/tnb.f
+npt_MODULES := test_npt
+npt_DIR := $(BUILD)/sim_npt
 top_TOPLEVEL := $(TOPLEVEL)
 top_FILELIST := $(FILELIST)
 top_DIR := $(BUILD)/sim
