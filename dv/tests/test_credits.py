@@ -311,13 +311,13 @@ def build_request(side, kind, rng):
     else:
         length = rng.randint(1, 32)
         start = rng.randrange(0, PAGE - 4 * length + 1, 4)
-        route = rng.randrange(3)
-        if route == 0:
+        # Reads of a valid segment are forwarded to the far side, so these stay local: no BAR hit or
+        # an unprogrammed segment, both answered with UR
+        if rng.random() < 0.5:
             address = rng.choice(NO_BAR) + start
         else:
             window = rng.randrange(2)
-            index = rng.choice(list(SEGMENTS[window])) if route == 1 else UNPROGRAMMED[window]
-            address = host.bars[2 + 2 * window] + (index << SEG_SHIFTS[window]) + start
+            address = host.bars[2 + 2 * window] + (UNPROGRAMMED[window] << SEG_SHIFTS[window]) + start
 
     tlp = host.memory_tlp(False, address)
     tlp.tag = host.allocate_tag()

@@ -21,6 +21,11 @@ def segment_offset(window, offset):
     return (SEGMENTS[window][0] << SEG_SHIFTS[window]) + offset
 
 
+def unmapped_offset(window, offset):
+    """An offset in a segment that no test here makes valid, so reads there are refused locally."""
+    return ((SEGMENTS[window][0] + 2) << SEG_SHIFTS[window]) + offset
+
+
 def writes_out(side, start=0):
     return [(cycle, tlp) for cycle, tlp in side.ctrl.tx_log[start:] if tlp.fmt_type in WRITE_FORMS]
 
@@ -122,7 +127,7 @@ async def test_posted_latency_unloaded_every_size(dut):
 
 @cocotb.test()
 async def test_one_beat_tlps_leave_back_to_back(dut):
-    """32 refused window reads wait on a held TX; once released their completions take 32 consecutive beats."""
+    """32 reads of an unmapped segment wait on a held TX; once released their UR completions take 32 consecutive beats."""
     env = await start(dut, "back_to_back_cinder", watchdog=40_000)
     for side in env.sides:
         assert side.ctrl.grants == 32, f"side {side.name}: {side.ctrl.grants} grants at rest, expected 32"
@@ -134,7 +139,7 @@ async def test_one_beat_tlps_leave_back_to_back(dut):
             tlp.fmt_type = TlpType.MEM_READ
             tlp.requester_id = side.host.requester_id
             tlp.tag = side.host.allocate_tag()
-            tlp.address = side.host.bars[2] + segment_offset(0, 0x40 * number)
+            tlp.address = side.host.bars[2] + unmapped_offset(0, 0x40 * number)
             tlp.length = 1
             tlp.first_be = 0xF
             side.host.send(tlp)
@@ -206,7 +211,7 @@ async def test_write_waits_for_posted_data_credit(dut):
 
 @cocotb.test()
 async def test_writes_pass_reads_waiting_for_grants(dut):
-    """With TX held, 40 refused reads fill every grant and the writes behind them still cross."""
+    """With TX held, 40 reads of an unmapped segment fill every grant and the writes behind them still cross."""
     env = await start(dut, "grants_juniper", watchdog=60_000, tx_pause=0.3, rx_gaps=0.25)
     rng = env.rng
     for side in env.sides:
@@ -222,7 +227,7 @@ async def test_writes_pass_reads_waiting_for_grants(dut):
             tlp.fmt_type = TlpType.MEM_READ_64
             tlp.requester_id = side.host.requester_id
             tlp.tag = side.host.allocate_tag()
-            tlp.address = side.host.bars[4] + segment_offset(1, 0x40 * number)
+            tlp.address = side.host.bars[4] + unmapped_offset(1, 0x40 * number)
             tlp.length = 2
             tlp.first_be, tlp.last_be = 0xF, 0xF
             side.host.send(tlp)
@@ -241,8 +246,8 @@ async def test_writes_pass_reads_waiting_for_grants(dut):
         await env.quiesce()
         answers = [tlp for _, tlp in side.ctrl.tx_log[tx_mark:] if tlp.is_completion()]
         assert len(answers) == 40 and all(tlp.status == CplStatus.UR for tlp in answers), \
-            f"TX {side.name}: {len(answers)} completions for 40 window reads"
+            f"TX {side.name}: {len(answers)} completions for 40 refused reads"
         assert side.ctrl.grants == 32, f"side {side.name}: {side.ctrl.grants} grants at rest, expected 32"
         refused, = await side.host.bar0_read(REG_CNT_REFUSED)
-        assert refused == 40, f"side {side.name}: CNT_REFUSED {refused} after 40 window reads"
+        assert refused == 40, f"side {side.name}: CNT_REFUSED {refused} after 40 refused reads"
     env.check()
