@@ -101,6 +101,7 @@ class Controller:
         self.tx_beats = []
         self.tx_limits = None
         self.tx_start = 0
+        self.tx_offered = None  # first cycle the current TX header was valid
         self.consumed = {kind: 0 for kind in CREDIT_CLASSES}
         self.limit = dict(self.initial)
         self.returns = deque()  # (due cycle, class, amount)
@@ -200,6 +201,8 @@ class Controller:
             if self.tx_beats and ready:
                 self.env.scoreboard.error(f"TX {self.name} cycle {cycle}: tvalid dropped inside a TLP while tready was high")
             return
+        if self.tx_offered is None:
+            self.tx_offered = cycle
         if not ready:
             return
         data = self.tx_bus.tdata.value
@@ -215,14 +218,16 @@ class Controller:
         self.tx_beats.append((data_value, keep_value))
         if self.tx_bus.tlast.value.binstr == "1":
             beats, self.tx_beats = self.tx_beats, []
-            self.finish_tx(beats, self.tx_start)
+            offered, self.tx_offered = self.tx_offered, None
+            self.finish_tx(beats, self.tx_start, offered)
 
-    def finish_tx(self, beats, cycle):
+    def finish_tx(self, beats, cycle, offered=None):
         tlp, dwords, problems = beats_to_tlp(beats)
         for problem in problems:
             self.env.scoreboard.error(f"TX {self.name} cycle {cycle}: {problem} (header {' '.join(f'{d:08x}' for d in dwords)})")
         if tlp is None:
             return
+        tlp.offered = cycle if offered is None else offered
         self.tx_log.append((cycle, tlp))
 
         header_class, data_class, data = tlp_credits(tlp)

@@ -11,9 +11,10 @@ from .controller import Controller
 from .host import Host
 from .memory import FarMemory
 from .model import (
-    CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, DEVCTL_MPS_SHIFT,
-    DEVCTL_MRRS_SHIFT, DEVCTL_NO_SNOOP, DEVCTL_RELAXED, MASK64, Model, REG_RID_CTRL, REG_RID_ENTRY, REG_SEG_TABLE,
-    RID_VALID, SEG_BASE_LOW, SEG_SHIFTS, SEG_VALID,
+    CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, CONT_ALL_ONES,
+    DEVCTL_EXT_TAG, DEVCTL_MPS_SHIFT, DEVCTL_MRRS_SHIFT, DEVCTL_NO_SNOOP, DEVCTL_RELAXED, MASK64, Model,
+    REG_CONT_CTRL, REG_CPL_TIMEOUT, REG_RID_CTRL, REG_RID_ENTRY, REG_SEG_TABLE, RID_VALID, SEG_BASE_LOW, SEG_SHIFTS,
+    SEG_VALID,
 )
 from .scoreboard import Scoreboard
 
@@ -49,7 +50,7 @@ class Side:
         self.name = name
         self.ctrl = Controller(env, name)
         self.host = Host(env, self)
-        self.mem = FarMemory(name)
+        self.mem = FarMemory(self)
         self.peer = None
 
     @property
@@ -92,13 +93,32 @@ class Env:
                                       f"{self.scoreboard.outstanding()[:4]}")
             if self.in_reset:
                 continue
+            self.model.now = self.cycle
             self.a.ctrl.step(self.cycle)
             self.b.ctrl.step(self.cycle)
+            if self.a.mem.jobs:
+                self.a.mem.step(self.cycle)
+            if self.b.mem.jobs:
+                self.b.mem.step(self.cycle)
 
     async def cycles(self, count):
         edge = RisingEdge(self.dut.i_clk)
         for _ in range(count):
             await edge
+
+    async def wait_for(self, condition, limit, what):
+        """Wait until condition() holds, checked once a cycle, and fail after limit cycles."""
+        edge = RisingEdge(self.dut.i_clk)
+        for _ in range(limit):
+            if condition():
+                return
+            await edge
+        raise AssertionError(f"{what} not seen within {limit} cycles{self.first_errors()}")
+
+    def first_errors(self, count=3):
+        """The first scoreboard errors, to show with a failure that they may explain."""
+        errors = self.scoreboard.errors[:count]
+        return "; scoreboard: " + " | ".join(errors) if errors else ""
 
     # RX DISPATCH
     def submit(self, side, frame, item, non_posted):
@@ -126,6 +146,7 @@ class Env:
         for side in self.sides:
             side.ctrl.reset_state()
             side.ctrl.drive_credits()
+            side.mem.clear()
         self.scoreboard.flush()
         self.scoreboard.resync_memory()
         self.model.reset()
@@ -135,16 +156,17 @@ class Env:
         await RisingEdge(self.dut.i_clk)
 
     # ENUMERATION
-    async def enumerate(self, mps=(256, 256), mrrs=(512, 512), layouts=None, relaxed=True, no_snoop=True):
+    async def enumerate(self, mps=(256, 256), mrrs=(512, 512), layouts=None, relaxed=True, no_snoop=True,
+                        ext_tag=(False, False)):
         """Both hosts size and program the BARs and enable the function through configuration TLPs."""
         layouts = layouts or LAYOUTS
         tasks = []
         for index, side in enumerate(self.sides):
             tasks.append(cocotb.start_soon(self.enumerate_side(
-                side, layouts[side.name], mps[index], mrrs[index], relaxed, no_snoop)))
+                side, layouts[side.name], mps[index], mrrs[index], relaxed, no_snoop, ext_tag[index])))
         await Combine(*tasks)
 
-    async def enumerate_side(self, side, layout, mps, mrrs, relaxed, no_snoop):
+    async def enumerate_side(self, side, layout, mps, mrrs, relaxed, no_snoop, ext_tag=False):
         host = side.host
         host.target = PcieId(layout.bus, layout.device, 0)
         await host.cfg_read(CFG_ID)
@@ -166,6 +188,7 @@ class Env:
         control = (mps_code(mps) << DEVCTL_MPS_SHIFT) | (mps_code(mrrs) << DEVCTL_MRRS_SHIFT)
         control |= DEVCTL_RELAXED if relaxed else 0
         control |= DEVCTL_NO_SNOOP if no_snoop else 0
+        control |= DEVCTL_EXT_TAG if ext_tag else 0
         await host.cfg_write(CFG_DEVICE_CONTROL, control)
         await host.cfg_write(CFG_COMMAND, COMMAND_MEMORY | COMMAND_MASTER)
         await host.cfg_read(CFG_DEVICE_CONTROL)
@@ -194,6 +217,28 @@ class Env:
     async def rid_enable(self, side, on):
         await side.host.bar0_write(REG_RID_CTRL, [1 if on else 0])
 
+    async def device_control(self, side, mps=None, mrrs=None, ext_tag=None, relaxed=None, no_snoop=None):
+        """Change fields of side's Device Control register and leave the others as they are."""
+        control = side.state.device_control
+        fields = (
+            (mps, 0x7 << DEVCTL_MPS_SHIFT, lambda size: mps_code(size) << DEVCTL_MPS_SHIFT),
+            (mrrs, 0x7 << DEVCTL_MRRS_SHIFT, lambda size: mps_code(size) << DEVCTL_MRRS_SHIFT),
+            (ext_tag, DEVCTL_EXT_TAG, lambda on: DEVCTL_EXT_TAG if on else 0),
+            (relaxed, DEVCTL_RELAXED, lambda on: DEVCTL_RELAXED if on else 0),
+            (no_snoop, DEVCTL_NO_SNOOP, lambda on: DEVCTL_NO_SNOOP if on else 0),
+        )
+        for value, mask, encode in fields:
+            if value is not None:
+                control = (control & ~mask) | encode(value)
+        await side.host.cfg_write(CFG_DEVICE_CONTROL, control, be=0x3)
+
+    async def set_read_timeout(self, side, microseconds=None, all_ones=None):
+        """Program side's CPL_TIMEOUT and CONT_CTRL.ALL_ONES through BAR0."""
+        if microseconds is not None:
+            await side.host.bar0_write(REG_CPL_TIMEOUT, [microseconds])
+        if all_ones is not None:
+            await side.host.bar0_write(REG_CONT_CTRL, [CONT_ALL_ONES if all_ones else 0])
+
     # TRAFFIC SETTINGS
     def backpressure(self, tx_pause=0.3, rx_gaps=0.2):
         for side in self.sides:
@@ -203,7 +248,7 @@ class Env:
     # COMPLETION
     def busy(self):
         for side in self.sides:
-            if not side.ctrl.rx_idle() or side.ctrl.tx_beats:
+            if not side.ctrl.rx_idle() or side.ctrl.tx_beats or side.mem.jobs:
                 return True
         return bool(self.scoreboard.outstanding())
 
@@ -218,19 +263,20 @@ class Env:
                 missing = self.scoreboard.outstanding()
                 waiting = [f"RX {side.name}: {len(side.ctrl.pending_np)} NP waiting for a grant, "
                            f"{side.ctrl.source.count()} queued" for side in self.sides if not side.ctrl.rx_idle()]
-                raise AssertionError(f"not quiet after {max_cycles} cycles: {missing + waiting}")
+                raise AssertionError(f"not quiet after {max_cycles} cycles: {missing + waiting}{self.first_errors()}")
 
     def check(self):
         """Final check: no mismatch, nothing missing, far memories as the model predicts."""
         problems = list(self.scoreboard.errors)
         problems += [f"missing: {text}" for text in self.scoreboard.outstanding()]
+        problems += self.scoreboard.read_problems()
         problems += self.scoreboard.memory_differences()
         if problems:
             shown = "\n  ".join(problems[:20])
             raise AssertionError(f"{len(problems)} scoreboard problem(s):\n  {shown}")
         matched = self.scoreboard.matched
-        self.log.info("scoreboard clean: %d writes, %d completions, %d messages matched",
-                      matched["write"], matched["completion"], matched["message"])
+        self.log.info("scoreboard clean: %d writes, %d read pieces, %d completions, %d messages matched",
+                      matched["write"], matched["piece"], matched["completion"], matched["message"])
 
 
 def mps_code(size):

@@ -2,7 +2,7 @@ from cocotb.triggers import Event
 from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES, RxItem
+from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES, RxItem, lowest_enabled, request_byte_count
 from .tlp_stream import build_frame, frame_payload_beats, header_dwords, tlp_to_frame, TnbTlp
 
 TAGS = 256
@@ -10,6 +10,59 @@ TAGS = 256
 
 class RequestAborted(Exception):
     """A request whose completion was lost to a global reset."""
+
+
+class ReadHandle:
+    """Completions of one memory read, collected until its byte count is covered or a completion without data ends it."""
+
+    def __init__(self, tlp):
+        self.request = tlp
+        self.byte_count = request_byte_count(tlp.length, tlp.first_be, tlp.last_be)
+        self.first_byte = tlp.address + lowest_enabled(tlp.first_be)
+        self.completions = []
+        self.remaining = self.byte_count
+        self.data = bytearray()
+        self.aborted = False
+        self.done = Event()
+
+    def take(self, completion):
+        """Add one completion; returns True once the read is finished."""
+        if completion is None:
+            self.aborted = True
+            self.done.set()
+            return True
+        self.completions.append(completion)
+        if completion.fmt_type != TlpType.CPL_DATA:
+            self.remaining = 0
+        else:
+            offset = completion.lower_address & 0x3
+            carried = min(4 * completion.length - offset, self.remaining)
+            self.data.extend(completion.data[offset:offset + carried])
+            self.remaining -= carried
+        if self.remaining <= 0:
+            self.done.set()
+            return True
+        return False
+
+    @property
+    def finished(self):
+        return self.done.is_set()
+
+    @property
+    def status(self):
+        """Status of the answer: SC for data, otherwise the status of the completion without data."""
+        last = self.completions[-1] if self.completions else None
+        return None if last is None else last.status
+
+    @property
+    def poisoned(self):
+        return [completion.ep for completion in self.completions]
+
+    async def wait(self):
+        await self.done.wait()
+        if self.aborted:
+            raise RequestAborted(f"read tag {self.request.tag} lost to a reset")
+        return self
 
 
 class Host:
@@ -71,6 +124,19 @@ class Host:
         if result[0] is None:
             raise RequestAborted(f"side {self.side.name}: tag {tlp.tag} lost to a reset")
         return result[0]
+
+    def start_read(self, tlp):
+        """Send a memory read and collect its completions in a ReadHandle."""
+        handle = ReadHandle(tlp)
+        scoreboard = self.env.scoreboard
+
+        def deliver(completion):
+            if not handle.take(completion):
+                scoreboard.wait_completion(self.side.name, tlp.requester_id, tlp.tag, deliver)
+
+        scoreboard.wait_completion(self.side.name, tlp.requester_id, tlp.tag, deliver)
+        self.send(tlp)
+        return handle
 
     # CONFIGURATION REQUESTS
     def config_tlp(self, kind, register, function=0, be=0xF, target=None):
@@ -155,3 +221,30 @@ class Host:
     def window_write(self, window, offset, data, **attrs):
         """Posted write at the window's BAR base plus offset."""
         return self.memory_write(self.bars[2 + 2 * window] + offset, data, **attrs)
+
+    def read_tlp(self, address, size=None, length=None, first_be=None, last_be=None, ro=False, ns=False, ido=False,
+                 tc=0, ep=False, tag=None, requester_id=None, wide=False):
+        """Memory read of size bytes at a byte address, or of length DWs with explicit byte enables."""
+        tlp = self.memory_tlp(False, address, wide)
+        if size is not None:
+            tlp.set_addr_be(address, size)
+        else:
+            tlp.address = address & ~0x3
+            tlp.length = length
+            tlp.first_be = first_be
+            tlp.last_be = last_be
+        attr = TlpAttr(0)
+        attr |= TlpAttr.RO if ro else 0
+        attr |= TlpAttr.NS if ns else 0
+        attr |= TlpAttr.IDO if ido else 0
+        tlp.attr = attr
+        tlp.tc = tc
+        tlp.ep = ep
+        if requester_id is not None:
+            tlp.requester_id = requester_id
+        tlp.tag = self.allocate_tag(tlp.requester_id) if tag is None else tag
+        return tlp
+
+    def window_read(self, window, offset, size=None, **fields):
+        """Start a read at the window's BAR base plus offset; returns its ReadHandle."""
+        return self.start_read(self.read_tlp(self.bars[2 + 2 * window] + offset, size, **fields))

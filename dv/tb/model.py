@@ -81,12 +81,17 @@ REG_CNT_MALFORMED = 0x040
 REG_CNT_REFUSED = 0x044
 REG_CNT_SEG_DROP = 0x048
 REG_CNT_UNEXP_CPL = 0x04C
+REG_CONT_CTRL = 0x104
+REG_CPL_TIMEOUT = 0x140
 REG_SEG_TABLE = (0x1000, 0x1800)
 REG_RID_ENTRY = 0x2000
 REG_RID_CTRL = 0x2080
 BAR0_ID_VALUE = 0x544E4201
 
 ERR_VALID = 1 << 31
+CONT_ALL_ONES = 1 << 8
+CPL_TIMEOUT_MIN = 1
+CPL_TIMEOUT_MAX = 50_000
 SEG_VALID = 1 << 0
 SEG_BASE_LOW = 0xFFF00000
 RID_VALID = 1 << 31
@@ -103,7 +108,6 @@ CAUSE_POISONED = 8
 CAUSE_UNEXPECTED_CPL = 9
 CAUSE_MASTER_DISABLED = 10
 CAUSE_BAD_FUNCTION = 11
-CAUSE_WINDOW_READ = 12
 
 MSG_ERR_COR = 0x30
 MSG_ERR_NONFATAL = 0x31
@@ -140,6 +144,10 @@ def byte_mask(be):
 
 def mps_bytes(code):
     return 128 if code == 0 else 256
+
+
+def read_request_bytes(code):
+    return 128 if code == 0 else 256 if code == 1 else 512
 
 
 def lowest_enabled(be):
@@ -226,6 +234,28 @@ class RxItem:
     def first_be(self):
         return self.dwords[1] & 0xF
 
+    # completion header fields, which sit in DW1 and DW2
+    @property
+    def completion_requester_id(self):
+        return self.dwords[2] >> 16
+
+    @property
+    def completion_tag(self):
+        dword = self.dwords[0]
+        return (self.dwords[2] >> 8 & 0xFF) | (dword >> 19 & 1) << 8 | (dword >> 23 & 1) << 9
+
+    @property
+    def completion_status(self):
+        return self.dwords[1] >> 13 & 0x7
+
+    @property
+    def completion_byte_count(self):
+        return self.dwords[1] & 0xFFF
+
+    @property
+    def completion_lower_address(self):
+        return self.dwords[2] & 0x7F
+
     @property
     def last_be(self):
         return self.dwords[1] >> 4 & 0xF
@@ -261,6 +291,120 @@ class Outcome:
     messages: list = field(default_factory=list)  # error message codes that may appear
     cause: int = 0  # logged cause, 0 when nothing is logged
     action: str = ""
+    read: object = None  # ForwardedRead whose pieces leave on TX of the partner side
+    answer: list = field(default_factory=list)  # completions on TX of the partner side that end a read
+    answered: object = None  # ForwardedRead that the answer belongs to
+
+
+# READS THROUGH A WINDOW
+PROXY_TAGS = 128
+SHORT_TAGS = 32
+CYCLES_PER_US = 575
+TIMEOUT_SLACK = 200  # cycles allowed for building and sending a synthesized answer after its timeout
+
+
+class Piece:
+    """One read request that a forwarded read leaves as on TX of its destination."""
+
+    def __init__(self, read, index, address, length, first_be, last_be):
+        self.read = read
+        self.index = index
+        self.address = address
+        self.length = length
+        self.first_be = first_be
+        self.last_be = last_be
+        self.first_byte = address + lowest_enabled(first_be)
+        self.byte_count = request_byte_count(length, first_be, last_be)
+        self.tag = None
+        self.issue_cycle = None
+        self.timeout = None  # T in microseconds, read when the header is taken
+        self.state = "waiting"  # waiting, issued, complete, failed, orphan, quarantine, free
+        self.next_byte = self.first_byte
+        self.remaining = self.byte_count
+        self.data = {}  # DW address -> four bytes as the far side returned them
+        self.abandoned = False
+        self.reissued = []  # cycles at which another piece took this tag before the answer was seen
+
+    @property
+    def end(self):
+        return self.address + 4 * self.length
+
+    def summary(self):
+        tag = "-" if self.tag is None else self.tag
+        return (f"piece {self.index} of read {self.read.summary()}: addr {self.address:#x} len {self.length} "
+                f"be {self.first_be:x}/{self.last_be:x} tag {tag} {self.state}")
+
+
+class ForwardedRead:
+    """A window read from host X and what the bridge owes host X for it."""
+
+    def __init__(self, near, far, item, translated):
+        self.source = near.name
+        self.destination = far.name
+        self.requester_id = item.requester_id
+        self.tag = item.tag
+        self.tc = item.tc
+        self.attr = item.attr
+        self.length = item.length
+        self.first_be = item.first_be
+        self.last_be = item.last_be
+        self.address = translated
+        self.byte_count = request_byte_count(item.length, item.first_be, item.last_be)
+        self.first_byte = translated + lowest_enabled(item.first_be)
+
+        attr = item.attr & TlpAttr.IDO
+        if item.attr & TlpAttr.RO and far.relaxed_enable:
+            attr |= TlpAttr.RO
+        if item.attr & TlpAttr.NS and far.no_snoop_enable:
+            attr |= TlpAttr.NS
+        self.piece_attr = attr
+        self.pieces = [Piece(self, index, *part) for index, part in enumerate(
+            split_read(translated, item.length, item.first_be, item.last_be, far.max_read_request))]
+
+        self.ended = None  # data, UR, CA or timeout once the bridge has decided the answer
+        self.poisoned = False
+        self.timeout_window = None  # (after, by) cycles of the earliest abandoned piece
+        self.after_writes = None  # posted writes toward the far side that the pieces must follow
+        self.answer_started = None  # header cycle of the answer's first completion on TX X
+        self.answer_done = None  # header cycle of the answer's last completion on TX X
+
+    @property
+    def key(self):
+        return self.requester_id, self.tag
+
+    @property
+    def relaxed(self):
+        return bool(self.attr & TlpAttr.RO)
+
+    def data(self):
+        merged = {}
+        for piece in self.pieces:
+            merged.update(piece.data)
+        return merged
+
+    def summary(self):
+        return (f"{self.source}->{self.destination} rid {PcieId.from_int(self.requester_id)} tag {self.tag} "
+                f"addr {self.address:#x} len {self.length} be {self.first_be:x}/{self.last_be:x}")
+
+
+def split_read(address, length, first_be, last_be, size):
+    """(address, length, first BE, last BE) of each piece of a read split at multiples of size."""
+    end = address + 4 * length
+    spans = []
+    start = address
+    while start < end:
+        stop = min((start // size + 1) * size, end)
+        spans.append((start, (stop - start) // 4))
+        start = stop
+    parts = []
+    for index, (start, dwords) in enumerate(spans):
+        first = index == 0
+        last = index == len(spans) - 1
+        if dwords == 1:
+            parts.append((start, 1, first_be if first else last_be, 0))
+        else:
+            parts.append((start, dwords, first_be if first else 0xF, last_be if last else 0xF))
+    return parts
 
 
 class SegmentEntry:
@@ -287,6 +431,9 @@ class SideState:
     def reset(self):
         self.function_reset()
         self.counters = {REG_CNT_MALFORMED: 0, REG_CNT_REFUSED: 0, REG_CNT_SEG_DROP: 0, REG_CNT_UNEXP_CPL: 0}
+        # the containment block is not reset by a function reset
+        self.cpl_timeout = CPL_TIMEOUT_MAX
+        self.all_ones = False
 
     def function_reset(self):
         self.bus = 0
@@ -334,6 +481,14 @@ class SideState:
     @property
     def max_payload(self):
         return mps_bytes(self.device_control >> DEVCTL_MPS_SHIFT & 0x7)
+
+    @property
+    def max_read_request(self):
+        return read_request_bytes(self.device_control >> DEVCTL_MRRS_SHIFT & 0x7)
+
+    @property
+    def extended_tags(self):
+        return bool(self.device_control & DEVCTL_EXT_TAG)
 
     def bar_shift(self, bar):
         if bar == 0:
@@ -461,6 +616,10 @@ class SideState:
             return self.rid_entries[(offset - REG_RID_ENTRY) // 4], MASK32
         if offset == REG_RID_CTRL:
             return int(self.rid_enable), MASK32
+        if offset == REG_CONT_CTRL:
+            return (CONT_ALL_ONES if self.all_ones else 0), MASK32
+        if offset == REG_CPL_TIMEOUT:
+            return self.cpl_timeout, MASK32
         return 0, MASK32
 
     def bar0_write(self, offset, data):
@@ -474,6 +633,10 @@ class SideState:
             self.rid_entries[(offset - REG_RID_ENTRY) // 4] = data & (RID_VALID | 0xFFFF)
         elif offset == REG_RID_CTRL:
             self.rid_enable = bool(data & 1)
+        elif offset == REG_CONT_CTRL:
+            self.all_ones = bool(data & CONT_ALL_ONES)
+        elif offset == REG_CPL_TIMEOUT:
+            self.cpl_timeout = min(max(data & 0xFFFF, CPL_TIMEOUT_MIN), CPL_TIMEOUT_MAX)
         else:
             for window, table in enumerate(REG_SEG_TABLE):
                 if table <= offset < table + 8 * SEGMENTS:
@@ -541,6 +704,11 @@ class Model:
         self.seg_shifts = tuple(seg_shifts)
         self.sides = {name: SideState(name, self.seg_shifts) for name in ("A", "B")}
         self.memory = {"A": {}, "B": {}}  # far memory content each side's TX should leave
+        self.now = 0  # clock cycle, kept by the environment
+        self.timeout_slack = TIMEOUT_SLACK
+        self.tags = {"A": {}, "B": {}}  # per TX side, tag -> Piece that holds it
+        self.last_timeout = {"A": None, "B": None}  # T of the piece issued last for each source side
+        self.ambiguous = []  # completions placed where the specification allows either outcome
 
     @staticmethod
     def peer(name):
@@ -549,6 +717,8 @@ class Model:
     def reset(self):
         for side in self.sides.values():
             side.reset()
+        self.tags = {"A": {}, "B": {}}
+        self.last_timeout = {"A": None, "B": None}
 
     # RECEIVE
     def receive(self, name, item):
@@ -572,13 +742,15 @@ class Model:
         if item.fmt == 0x4:
             return refuse(CAUSE_UNSUPPORTED, "silent")
         if item.fmt_type not in SUPPORTED_TYPES or self.malformed(side, item):
+            if item.fmt_type in COMPLETION_TYPES and item.fmt_type in SUPPORTED_TYPES and self.beats_only(side, item):
+                self.malformed_completion(side, item)
             return refuse(CAUSE_MALFORMED, "silent")
         if item.fmt_type in UNSUPPORTED_TYPES or (item.at and item.fmt_type in MEMORY_READS | MEMORY_WRITES):
             return refuse(CAUSE_UNSUPPORTED)
         if item.fmt_type in CONFIG_TYPES:
             return self.config_request(side, item, outcome, refuse)
         if item.fmt_type in COMPLETION_TYPES:
-            return refuse(CAUSE_UNEXPECTED_CPL, "silent")
+            return self.tag_tracker(side, item, outcome, refuse)
         if item.fmt_type in MESSAGE_TYPES:
             outcome.action = "consumed"
             return outcome
@@ -592,6 +764,10 @@ class Model:
             if side.bar_hit(bar, address):
                 return self.window_request(name, window, item, outcome, refuse)
         return refuse(CAUSE_NO_BAR)
+
+    def beats_only(self, side, item):
+        """The TLP is malformed only because its beat count disagrees with Length."""
+        return not self.malformed(side, RxItem(item.dwords, item.payload, (item.length + 15) // 16 if item.has_data else 0))
 
     def malformed(self, side, item):
         kind = item.fmt_type
@@ -703,10 +879,12 @@ class Model:
             return refuse(CAUSE_RID_MISS)
         if not far.master_enable:
             return refuse(CAUSE_MASTER_DISABLED)
-        if item.fmt_type not in MEMORY_WRITES:
-            return refuse(CAUSE_WINDOW_READ)
         if not (entry.low_known and entry.high_known):
             raise ValueError(f"side {name} window {window}: segment base was never written, translation unknown")
+        if item.fmt_type in MEMORY_READS:
+            outcome.read = ForwardedRead(side, far, item, translated)
+            outcome.action = "read forwarded"
+            return outcome
 
         outcome.forwarded = self.forward(far, item, translated)
         outcome.action = "forwarded"
@@ -749,6 +927,226 @@ class Model:
             tlp.data = bytearray(data)
             tlps.append(tlp)
         return tlps
+
+    # TAG TRACKER
+    def piece_request(self, piece, tag):
+        """The memory read that a piece leaves as on TX of its destination, with the tag the bridge chose."""
+        read = piece.read
+        far = self.sides[read.destination]
+        tlp = TnbTlp()
+        tlp.fmt_type = TlpType.MEM_READ if piece.address < 1 << 32 else TlpType.MEM_READ_64
+        tlp.requester_id = far.pcie_id
+        tlp.tag = tag
+        tlp.tc = read.tc
+        tlp.attr = TlpAttr(read.piece_attr)
+        tlp.address = piece.address
+        tlp.length = piece.length
+        tlp.first_be = piece.first_be
+        tlp.last_be = piece.last_be
+        return tlp
+
+    def tag_limit(self, name):
+        return PROXY_TAGS if self.sides[name].extended_tags else SHORT_TAGS
+
+    def issue(self, piece, tag, cycle):
+        """A piece left TX of its destination under tag; returns the piece that held the tag before, if any."""
+        name = piece.read.destination
+        holder = self.tags[name].get(tag)
+        self.tags[name][tag] = piece
+        piece.tag = tag
+        piece.issue_cycle = cycle
+        piece.timeout = self.timeout_value(piece.read.source)
+        piece.state = "orphan" if piece.read.ended else "issued"
+        self.last_timeout[piece.read.source] = piece.timeout
+        return holder
+
+    def timeout_value(self, source):
+        """T for a piece issued now: the register, unless two other values are still timing pieces."""
+        wanted = self.sides[source].cpl_timeout
+        in_use = {piece.timeout for table in self.tags.values() for piece in table.values()
+                  if piece.read.source == source and piece.state in ("issued", "orphan", "dead")}
+        if wanted not in in_use and len(in_use) >= 2:
+            return self.last_timeout[source]
+        return wanted
+
+    def quarantine_end(self, piece):
+        """First cycle at which a timed-out tag may be used again."""
+        return piece.issue_cycle + 2 * piece.timeout * CYCLES_PER_US + 1
+
+    def release(self, piece):
+        piece.state = "free"
+        if self.tags[piece.read.destination].get(piece.tag) is piece:
+            del self.tags[piece.read.destination][piece.tag]
+
+    def tag_tracker(self, side, item, outcome, refuse):
+        """A completion received on RX of side, checked against the pieces that left its TX."""
+        piece = self.matched_piece(side, item)
+        if piece is not None:
+            verdict = self.completion_check(piece, item)
+            if piece.state == "orphan" and verdict is not None:
+                # its read has ended, so the completion only counts toward freeing the tag
+                if verdict == "status" or self.take_part(piece, item):
+                    self.release(piece)
+                outcome.action = "dropped, read ended"
+                return outcome
+            if piece.state == "issued" and verdict == "status":
+                self.end_with_error(piece, CplStatus(item.completion_status), outcome)
+                return outcome
+            if piece.state == "issued" and verdict == "data":
+                self.accept(piece, item, outcome)
+                return outcome
+        return refuse(CAUSE_UNEXPECTED_CPL, "silent")
+
+    def matched_piece(self, side, item):
+        """The piece a completion names by Tag and Requester ID, or None."""
+        piece = self.tags[side.name].get(item.completion_tag)
+        if piece is None or item.completion_requester_id != int(side.pcie_id):
+            return None
+        self.settle_timeout(piece.read)
+        return piece
+
+    def completion_check(self, piece, item):
+        """status or data for a completion that passes the checks of the piece, None for an unexpected one."""
+        status = item.completion_status
+        if item.fmt_type == TlpType.CPL.value and status in (CplStatus.UR, CplStatus.CA):
+            return "status"
+        if item.fmt_type != TlpType.CPL_DATA.value or status != CplStatus.SC:
+            return None
+        if (item.completion_lower_address != piece.next_byte & 0x7F
+                or item.completion_byte_count != piece.remaining & 0xFFF):
+            return None
+        if (piece.next_byte & ~0x3) + 4 * item.length > piece.end:
+            return None
+        return "data"
+
+    def take_part(self, piece, item):
+        """Count a checked CplD against its piece and store its DWs; returns True once the piece is complete."""
+        start = piece.next_byte & ~0x3
+        for index in range(item.length):
+            piece.data[start + 4 * index] = bytes(item.payload[4 * index:4 * index + 4])
+        stop = start + 4 * item.length
+        piece.remaining -= min(stop - piece.next_byte, piece.remaining)
+        piece.next_byte = stop
+        return piece.remaining == 0
+
+    def accept(self, piece, item, outcome):
+        read = piece.read
+        if item.ep:
+            read.poisoned = True
+        outcome.action = "accepted"
+        if self.take_part(piece, item):
+            piece.state = "complete"
+            if all(other.state == "complete" for other in read.pieces):
+                read.ended = "data"
+                outcome.answer = self.data_answer(read, read.data())
+                outcome.answered = read
+
+    def malformed_completion(self, side, item):
+        """A CplD whose header passed the checks but whose beats disagree with Length: its piece expects nothing more."""
+        piece = self.matched_piece(side, item)
+        if piece is None or piece.state not in ("issued", "orphan") or self.completion_check(piece, item) != "data":
+            return
+        piece.state = "dead"
+        self.abandon(piece)
+
+    def end_with_error(self, piece, status, outcome):
+        read = piece.read
+        read.ended = status.name
+        piece.state = "failed"  # held until the error completion has been sent
+        self.orphan_rest(read, piece)
+        outcome.answer = [self.status_answer(read, status)]
+        outcome.answered = read
+
+    def orphan_rest(self, read, ended_by):
+        for other in read.pieces:
+            if other is ended_by:
+                continue
+            if other.state == "issued":
+                other.state = "orphan"
+            elif other.state == "complete":
+                self.release(other)
+
+    def answer_sent(self, read):
+        """The last completion of the answer to read has started on TX X, so its held tags are free."""
+        for piece in read.pieces:
+            if piece.state in ("complete", "failed"):
+                self.release(piece)
+
+    # TIMEOUT
+    def abandon(self, piece):
+        """The far side sends no more completions for piece, so it will time out."""
+        piece.abandoned = True
+        period = piece.timeout * CYCLES_PER_US
+        window = (piece.issue_cycle + period, piece.issue_cycle + period + -(-period // 8))
+        read = piece.read
+        if read.timeout_window is None or window[0] < read.timeout_window[0]:
+            read.timeout_window = window
+
+    def settle_timeout(self, read):
+        """End read by its timeout if that is already due at the current cycle."""
+        if read.ended is not None or read.timeout_window is None:
+            return
+        after, by = read.timeout_window
+        if self.now > by:
+            self.time_out(read)
+        elif self.now > after:
+            self.ambiguous.append(f"cycle {self.now}: completion for {read.summary()} inside its timeout window")
+
+    def time_out(self, read):
+        read.ended = "timeout"
+        for piece in read.pieces:
+            if piece.abandoned and piece.state in ("issued", "orphan", "dead"):
+                piece.state = "quarantine"
+        self.orphan_rest(read, None)
+
+    def timeout_answer(self, read):
+        """Synthesized answer to read after its timeout, as side X's CONT_CTRL.ALL_ONES selects."""
+        if read.ended is None:
+            self.time_out(read)
+        if self.sides[read.source].all_ones:
+            ones = {address: b"\xff" * 4 for address in range(read.address, read.address + 4 * read.length, 4)}
+            return self.data_answer(read, ones, poisoned=False)
+        return [self.status_answer(read, CplStatus.CA)]
+
+    # ANSWERS TO HOST X
+    def answer_base(self, read, kind, status):
+        near = self.sides[read.source]
+        cpl = TnbTlp()
+        cpl.fmt_type = kind
+        cpl.status = status
+        cpl.completer_id = near.pcie_id
+        cpl.requester_id = PcieId.from_int(read.requester_id)
+        cpl.tag = read.tag
+        cpl.tc = read.tc
+        cpl.attr = TlpAttr(read.attr)
+        return cpl
+
+    def status_answer(self, read, status):
+        cpl = self.answer_base(read, TlpType.CPL, status)
+        cpl.byte_count = read.byte_count  # 4096 packs as 0, and the Tlp class reads 0 back as 4096
+        cpl.lower_address = read.first_byte & 0x7F
+        cpl.length = 0
+        return cpl
+
+    def data_answer(self, read, data, poisoned=None):
+        """CplDs that split the read at multiples of side X's Max_Payload_Size."""
+        size = self.sides[read.source].max_payload
+        end_byte = read.first_byte + read.byte_count
+        data_end = read.address + 4 * read.length
+        answer = []
+        start = read.first_byte
+        while start < end_byte:
+            stop = min((start // size + 1) * size, data_end)
+            first_dw = start & ~0x3
+            cpl = self.answer_base(read, TlpType.CPL_DATA, CplStatus.SC)
+            cpl.byte_count = end_byte - start
+            cpl.lower_address = start & 0x7F
+            cpl.length = (stop - first_dw) // 4
+            cpl.data = bytearray(b"".join(data[address] for address in range(first_dw, stop, 4)))
+            cpl.ep = read.poisoned if poisoned is None else poisoned
+            answer.append(cpl)
+            start = stop
+        return answer
 
     # ERROR MESSAGES
     def error_message(self, name, code):
