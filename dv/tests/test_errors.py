@@ -25,7 +25,7 @@ NO_BAR_64 = 0x5000_0000_0000
 
 # ERROR CAUSES AND REPORTING
 MALFORMED, UNSUPPORTED, NO_BAR, MEMORY_OFF, RID_MISS, INVALID_SEGMENT = 1, 2, 3, 4, 5, 6
-BAR0_LENGTH, POISONED, UNEXPECTED_CPL, MASTER_OFF, BAD_FUNCTION, WINDOW_READ = 7, 8, 9, 10, 11, 12
+BAR0_LENGTH, POISONED, UNEXPECTED_CPL, MASTER_OFF, BAD_FUNCTION = 7, 8, 9, 10, 11
 ERR_COR, ERR_NONFATAL, ERR_FATAL = 0x30, 0x31, 0x33
 COUNTERS = (REG_CNT_MALFORMED, REG_CNT_REFUSED, REG_CNT_SEG_DROP, REG_CNT_UNEXP_CPL)
 REPORT_BITS = DEVCTL_COR_REPORT | DEVCTL_NONFATAL_REPORT | DEVCTL_FATAL_REPORT | DEVCTL_UR_REPORT
@@ -171,9 +171,22 @@ COMPLETION_FIELDS = ("fmt", "type", "status", "completer_id", "requester_id", "t
 def completion_differences(expected, seen):
     found = [f"{name}: expected {getattr(expected, name)!s} seen {getattr(seen, name)!s}"
              for name in COMPLETION_FIELDS if getattr(expected, name) != getattr(seen, name)]
-    if len(seen.data):
-        found.append(f"{len(seen.data)} bytes of data on a completion without data")
+    if bytes(seen.data) != bytes(expected.data):
+        found.append(f"{len(seen.data)} bytes of data, expected {len(expected.data)} bytes"
+                     + (" with other content" if len(seen.data) == len(expected.data) else ""))
     return found
+
+
+def expected_read_answer(side, request, window):
+    """One CplD for a forwarded read that no boundary of side X's Max_Payload_Size cuts, from the far memory."""
+    cpl = Tlp.create_completion_for_tlp(request, side_id(side), True, CplStatus.SC)
+    cpl.byte_count = request.get_be_byte_count()
+    cpl.lower_address = (request.address & 0x7C) + lowest_enabled(request.first_be)
+    cpl.length = request.length
+    offset = (request.address - side.host.bars[2 + 2 * window]) & ((1 << SEG_SHIFTS[window]) - 1)
+    translated = (SEGMENT_BASE[window] ^ side_mask(side)) + offset
+    cpl.data = bytearray(side.peer.mem.read(translated, 4 * request.length))
+    return cpl
 
 
 # STIMULUS
@@ -228,6 +241,7 @@ class Case:
     cleanup: Optional[Callable] = None
     verify: Optional[Callable] = None
     forwarded: int = 0  # TLPs the bad request itself leaves on the far TX
+    read_window: Optional[int] = None  # a read forwarded through this window and answered with data
 
 
 # SETUP ACTIONS
@@ -511,11 +525,12 @@ def routing_cases():
                       setup=far_master_off, cleanup=far_master_on))
     cases.append(Case("window read with far Bus Master Enable clear", MASTER_OFF, False,
                       read(window(0, 0x800)), answer=CplStatus.UR, setup=far_master_off, cleanup=far_master_on))
-    cases.append(Case("window read", WINDOW_READ, False, read(window(0, 0x904), 3, 0xE, 0x3, tc=3,
-                                                              attr=TlpAttr.NS), answer=CplStatus.UR))
-    cases.append(Case("window read above 4 GB with a 10-bit tag", WINDOW_READ, False,
+    # window reads are forwarded, and are here to show that they are not logged as errors
+    cases.append(Case("window read", 0, False, read(window(0, 0x904), 3, 0xE, 0x3, tc=3, attr=TlpAttr.NS),
+                      answer=CplStatus.SC, read_window=0))
+    cases.append(Case("window read above 4 GB with a 10-bit tag", 0, False,
                       read(window(1, 0xA08), 16, 0xC, 0xF, tc=5, attr=TlpAttr.RO | TlpAttr.IDO, tag=0x2A7),
-                      answer=CplStatus.UR))
+                      answer=CplStatus.SC, read_window=1))
     return cases
 
 
@@ -697,7 +712,14 @@ async def run_case(env, side, case, reporting, number):
     failures = []
 
     # completion or its absence
-    if case.answer is not None:
+    if case.answer is not None and case.read_window is not None:
+        want = expected_read_answer(side, stimulus.tlp, case.read_window)
+        failures += [f"completion {text}" for text in completion_differences(want, completion)]
+        pieces = [tlp for _, tlp in side.peer.ctrl.tx_log[peer_mark:]
+                  if tlp.fmt_type in (TlpType.MEM_READ, TlpType.MEM_READ_64)]
+        if len(pieces) != 1:
+            failures.append(f"{len(pieces)} read requests on TX {side.peer.name}, expected one piece")
+    elif case.answer is not None:
         want = expected_refusal(stimulus.tlp, side_id(side), case.answer)
         failures += [f"completion {text}" for text in completion_differences(want, completion)]
     elif stimulus.key() is not None:
