@@ -101,7 +101,7 @@ elab:
 GROUPS := top
 GROUPS += npt
 npt_TOPLEVEL := tnb_npt
-npt_FILELIST := rtl/tnb.f
+npt_FILELIST := $(FILELIST)
 npt_MODULES := test_npt
 npt_DIR := $(BUILD)/sim_npt
 top_TOPLEVEL := $(TOPLEVEL)

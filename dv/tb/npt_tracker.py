@@ -346,6 +346,9 @@ class Tracker:
         if fmt not in (0, 2):
             self.fail(f"answer header with Fmt {fmt}: {' '.join(f'{d:08x}' for d in dwords)}")
             return
+        if dwords[3] != 0:
+            self.fail(f"answer header DW 3 is {dwords[3]:08x}, expected 0 behind a 3 DW header (design notes, "
+                      f"Ports of tnb_npt)")
         length = dwords[0] & 0x3FF
         has_data = fmt == 2
         dws = (length or 1024) if has_data else 0
