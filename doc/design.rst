@@ -48,7 +48,9 @@ A configuration write stops S1 from taking the next TLP until cfg has applied it
 
 ``o_rx_tready`` is registered. It is lowered when the free space in ord's header or payload FIFO, less the space that TLPs already in the pipeline may still take, falls below one maximum TLP.
 
-The non-posted grant counter lives in rx. It starts at 32, is decremented by each grant and incremented by each local completion entry released by cfg and by each non-posted TLP that turns out to need no completion (a malformed one).
+The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion.
+
+The P header free count that rx sees is the smaller of the free header entries and the free arrival numbers (63 less the unretired ones), so a run of writes dropped after S3 behind a stalled write can never wrap the numbering.
 
 Unit interfaces
 ---------------
@@ -97,12 +99,21 @@ rx to ord
      - discard the beats written since the last commit (no beat in that cycle)
    * - ``p_hdr_free``, ``pld_free``
      - 6, 8
-     - free header entries and free payload beats, counting uncommitted beats as used
+     - free header entries (or arrival numbers, if fewer) and free payload beats, counting uncommitted beats as used
+   * - ``p_drop``
+     - 1
+     - a write counted at S3 was dropped after S3 (Length mismatch)
+   * - ``np_valid``, ``np_desc``
+     - 1, ``np_desc_t``
+     - push of a forwarded read at S4
+   * - ``np_release``
+     - 1
+     - from ord, one NP entry popped
 
 rx to cfg
 ~~~~~~~~~
 
-``loc_valid`` and ``loc_req`` (``loc_req_t``) push one request per cycle at most, and cfg always takes it. ``loc_release`` from cfg pulses once per local completion popped by the egress.
+``loc_valid`` and ``loc_req`` (``loc_req_t``) push one request per cycle at most, and cfg always takes it. ``loc_release`` from cfg pulses once per local completion popped by the egress. Received completions go to the tag tracker, so cfg sees only the malformed ones.
 
 ord to egr
 ~~~~~~~~~~
@@ -112,7 +123,7 @@ ord to egr
 cfg to egr
 ~~~~~~~~~~
 
-``cpl_valid``, ``cpl_tlp`` and ``cpl_pop`` show the head local completion. ``msg_valid``, ``msg_tlp`` and ``msg_pop`` show the head error message. Both are ``loc_tlp_t`` with a complete header and at most two payload DWs. The egress pops a local completion when it takes it into its staging, so one source can supply a TLP every cycle. It pops an error message in the cycle its header is taken by TX, because cfg frees a message kind on the pop and a message waiting in the egress is still pending.
+``cpl_valid``, ``cpl_tlp`` and ``cpl_pop`` show the head local completion. ``msg_valid``, ``msg_tlp`` and ``msg_pop`` show the head error message. Both are ``loc_tlp_t`` with a complete header and at most two payload DWs. The egress pops both when it takes the TLP into its staging, so one source can supply a TLP every cycle. cfg frees a message kind on ``msg_started``, in the cycle the message's header is taken by TX, because a message waiting in the egress is still pending.
 
 cfg to other units
 ~~~~~~~~~~~~~~~~~~
@@ -122,7 +133,7 @@ cfg to other units
 Egress
 ------
 
-The egress of side Y has a two-entry stage per source, a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is on the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128.
+The egress of side Y has five sources: posted writes (with their split), read pieces, local completions, forwarded completions and error messages. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is on the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128.
 
 Storage
 -------
@@ -145,6 +156,18 @@ Storage
    * - cfg
      - local completion queue, 32 entries, stored compact
      - ``tnb_fifo`` in flops
+   * - ord
+     - NP queue, 32 entries, and Cpl queue, 128 entries
+     - flops, one sticky eligible flag per entry
+   * - npt
+     - completion buffer, four banks of 256 x 512
+     - ``tnb_ram_1p`` on two ``fakeram7_256x256`` per bank
+   * - npt
+     - tag context, 128 x 64 (read fields of the first piece)
+     - ``tnb_ram_1r1w`` on one ``fakeregfile_128x64``
+   * - npt
+     - next-piece links and last lines, emission payload FIFO of 8 beats
+     - flops
 
 Read path
 ---------
@@ -185,9 +208,15 @@ Tag tracker
 - ``tnb_npt_buf``: the completion buffer (four banks, each two ``fakeram7_256x256`` through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
 - ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 128), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
 
+The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, the prescaler and the timer wheels in ``tnb_npt_wheel``, and the emission's line walk and payload FIFO in ``tnb_npt_emit_data`` under ``tnb_npt_emit``.
+
 A bank conflict between a fill write and an emission read stalls the emission read for that cycle. The write has priority because completions are never refused on RX and there is no input FIFO in front of the buffer. This differs from the plan, which stalls the write side, and does not change any property of the tag pipeline model, where the stall only delays one of the two.
 
-A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state, where it waits for its timeout.
+There are two timer wheels, because T is read when a piece's header is taken. A new T is loaded into a wheel that holds no piece, and pieces move to it. While both wheels hold pieces with other values, new pieces stay on the wheel in use.
+
+The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers.
+
+A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. The buffer reports parts in order, and an 8-entry queue in the tag tracker pairs each report with its part. A descriptor is pushed two cycles after its read is whole, the lowest head tag first when several reads end in one cycle, and ``np_abandon`` is registered, one cycle after the read ends. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state with nothing more expected, so later parts of the piece are unexpected and the piece waits for its timeout.
 
 Ports of tnb_npt
 ~~~~~~~~~~~~~~~~
@@ -220,7 +249,7 @@ The near side is X (the requester's side) and the far side is Y.
      - show-ahead head of the Cpl queue, valid only when eligible
    * - completions, to egr X
      - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_started``
-     - show-ahead completion TLPs like the P queue: a header is shown only when all its payload beats are in the FIFO. ``i_fcpl_started`` pulses when a header from this source is taken by TX X.
+     - show-ahead completion TLPs like the P queue: a 3 DW header with DW 3 zero, shown only when all its payload beats are in the FIFO. ``i_fcpl_started`` pulses when a header from this source is taken by TX X.
 
 Internal interfaces of tnb_npt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

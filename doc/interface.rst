@@ -207,7 +207,7 @@ Let P be side Y's Max_Read_Request_Size in bytes (code 0 is 128, code 1 is 256, 
 - First DW BE equal to the read's First DW BE for the first piece and 0xF otherwise, and Last DW BE equal to the read's Last DW BE for the last piece and 0xF otherwise. A piece of one DW carries the byte enables of that DW as its First DW BE (the read's First DW BE if it is the first piece, its Last DW BE if it is the last) and a Last DW BE of 0;
 - TC and ID-Based Ordering copied, Relaxed Ordering copied only if side Y's Enable Relaxed Ordering is set, No Snoop copied only if side Y's Enable No Snoop is set, and TH, TD, EP and AT zero.
 
-A piece needs a free tag, and a tag is free again only when the read that used it has been answered (or, after a timeout, at the end of its quarantine). The bridge never refuses a completion on RX for lack of space.
+A piece needs a free tag. A tag is held until no completion for its piece can still arrive and its data is no longer needed: once its data has been read out for the answer (and for the read's first piece, once the answer has started on TX X), at once for a piece whose data an ended read no longer needs, and after the quarantine for a piece that timed out. The bridge never refuses a completion on RX for lack of space.
 
 Completions from side Y
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,11 +216,11 @@ A completion received on RX Y is matched by its Tag against the pieces of direct
 
 - its Tag is a piece that is outstanding, and its Requester ID is side Y's own ID;
 - it is a Cpl with status UR or CA, or a CplD with status SC;
-- for a CplD, its Lower Address equals bits 6:0 of the next byte the piece expects, and its Byte Count equals the bytes the piece still expects, including this completion.
+- for a CplD, its Lower Address equals bits 6:0 of the next byte the piece expects, its Byte Count equals the bytes the piece still expects, including this completion, and its Length does not run past the last DW the piece expects.
 
-The first byte a piece expects is its address with the offset of its First DW BE, and the bytes it expects are counted from its Length and byte enables as for any read (a piece of one DW with byte enables 0 expects one byte). A CplD delivers the bytes from its Lower Address to the end of its last DW, or to the end of the piece if that comes first, and the next completion of the piece must start at the following DW. A piece is complete when the bytes it expects reach zero.
+The first byte a piece expects is its address with the offset of its First DW BE (offset 0 when the First DW BE is 0), and the bytes it expects are counted from its Length and byte enables as for any read (a piece of one DW with byte enables 0 expects one byte). A CplD delivers the bytes from its Lower Address to the end of its last DW, or to the end of the piece if that comes first, and the next completion of the piece must start at the following DW. A piece is complete when the bytes it expects reach zero.
 
-A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion for a piece of a read that has already been ended (by an error status, a timeout or the end of the read's quarantine) is dropped without a log or count.
+A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion that passes the checks for a piece of a read that has already been ended (by an error status or a timeout of another piece) is dropped without a log or count. A CplD that rx Y finds malformed after its header was checked (Length and beat count disagree) is dropped and logged as malformed, and its piece expects nothing more, so later completions for it are unexpected and the piece times out.
 
 Answers to host X
 ~~~~~~~~~~~~~~~~~
@@ -232,17 +232,19 @@ A read whose pieces have all completed with SC is answered on TX X with CplD com
 - Length equal to the DWs it covers, with the data of each DW as the far side returned it;
 - EP set if any completion of any piece of the read was poisoned, and BCM zero.
 
-If a piece completes with UR, the read is answered with one Cpl with status UR, and with CA for a piece that completes with CA. This Cpl carries the read's full Byte Count, the Lower Address of its first byte and Length 0. Data for the read's other pieces is dropped as it arrives. Pieces of the read not yet sent are not sent.
+If a piece completes with UR, the read is answered with one Cpl with status UR, and with CA for a piece that completes with CA. This Cpl carries the read's full Byte Count, the Lower Address of its first byte and Length 0. Completions for the read's other pieces are dropped without a log as they arrive, and each such piece frees its tag with the completion that ends it (its last part or an error status) or at the end of its own timeout and quarantine. Pieces of the read not yet sent when the error completion reaches the tag tracker are not sent. At most 10 pieces of the read are sent on TX Y after the error completion's header was taken on RX Y, and their completions are dropped the same way.
 
 Completion timeout
 ~~~~~~~~~~~~~~~~~~
 
-Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. T is read when the piece's header is taken, so a change applies to later pieces. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
+Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. T is read when the piece's header is taken, so a change applies to later pieces. The bridge times pieces with at most two values of T at once. While pieces with two values are outstanding, a piece sent after a third value is written is timed with the value in use before it, until every piece timed with one of the two values has completed or timed out. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
 
 - 0: one Cpl with status CA, the read's full Byte Count, the Lower Address of its first byte and Length 0;
 - 1: CplD completions with status SC, split and filled in exactly as a real answer, with every data byte 0xFF and EP clear.
 
-The timed-out tag is held for one more period T (more than T, at most T + T/8) before it is used again, and a completion for it in that time is dropped as unexpected. The other pieces' tags are freed when their last completion arrives or when they time out in turn.
+The mode is taken from ``CONT_CTRL.ALL_ONES`` when the answer leaves the completion queue toward TX X. The answer is offered on TX X at most 32 cycles after the timeout, plus one cycle for each other piece of the direction that timed out at the same wheel step, provided TX X is ready and has credit and no earlier answer is waiting.
+
+The timed-out tag is held for one more period T (more than T, at most T + T/8) before it is used again, and a completion for it in that time is dropped as unexpected. Pieces of the read whose data had all arrived free their tags at once. The pieces still outstanding free theirs when their last completion arrives (dropped without a log) or when they time out in turn, which quarantines them too.
 
 The protocol models (Protocol models, Decisions and Findings) fixed these rules for the tag tracker:
 
@@ -704,7 +706,7 @@ Ordering
 
 Posted writes received on RX X are sent on TX Y in the order they were received, none lost or duplicated, unless dropped as this document states. Local completions and error messages of side Y are not ordered against the writes from side X.
 
-A piece of a read received on RX X starts on TX Y only after every posted write received on RX X before the read has started on TX Y, and for a write split in two, after its second part has started. A completion toward host X starts on TX X only after every posted write received on RX Y before the last far completion of its read has started on TX X, unless the read had Relaxed Ordering set, in which case it may pass those writes. A synthesized or error answer is not ordered against posted writes. Posted writes pass reads and completions that wait for credit, tags or earlier completions, so posted writes in one direction drain whenever posted credit is available. The completions of one read leave in address order. Local completions of one side leave in the order their requests were received, so a completion without data waits behind an earlier one that waits for data credit. ID-based ordering is not implemented.
+A piece of a read received on RX X starts on TX Y only after every posted write received on RX X before the read has started on TX Y, and for a write split in two, after its second part has started. A completion toward host X starts on TX X only after every posted write received on RX Y before the last far completion of its read has started on TX X, unless the read had Relaxed Ordering set. Such a completion is not held behind those writes, so it passes a write that waits for credit. A synthesized or error answer is not ordered against posted writes. Posted writes pass reads and completions that wait for credit, tags or earlier completions, so posted writes in one direction drain whenever posted credit is available. The completions of one read leave in address order. Local completions of one side leave in the order their requests were received, so a completion without data waits behind an earlier one that waits for data credit. ID-based ordering is not implemented.
 
 Where two operations meet on one resource, the outcome is:
 
