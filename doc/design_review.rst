@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before the RTL by readers who had no part in it and worked from the requirements and the plan alone. They walked concrete cases through the plan and reported only faults they could show. Every case below held for the plan as written, and the plan was changed as the fix column says. The last column names the test that covers the case, or says which part is not built yet. Parts not built yet carry their rule in the interface specification (Reads and containment) and their case in the verification plan (Planned tests for parts not built).
+The plan was reviewed twice before the RTL by readers who had no part in it and worked from the requirements and the plan alone. They walked concrete cases through the plan and reported only faults they could show. Every case below held for the plan as written, and the plan was changed as the fix column says. The last column names the test that covers the case, or says which part is not built yet. Parts not built yet carry their rule in the interface specification (Containment) and their case in the verification plan (Planned tests for parts not built).
 
 First review
 ------------
@@ -19,17 +19,17 @@ First review
      - An 8-slot timer wheel with a 3-bit stamp lets a tag issued late in a slot expire on the next advance, up to T/8 early, and cannot make T/8 slots from 1 us ticks for T below 8 us. Real completions are replaced by synthesized ones.
      - data corruption
      - 16 slots, a tag stamped current + 9, a 1/8 us prescaler and a wheel step every T ticks, so a timeout lands in (T, T + T/8].
-     - not built yet (read path)
+     - test_read_timeout.test_timeout_window_1_7_and_10_us_both_modes, test_read_timeout.test_timeout_window_50000_us_both_modes, test_npt.test_quarantine_ends_within_window
    * - 2
      - Eligibility compared with a count of started writes. A write dropped by a flush or a translation miss never starts, so a read or completion stamped behind it waits forever.
      - hang
      - A write retires when it starts or when it is dropped anywhere, and eligibility compares with retirement.
-     - not built yet (read path)
+     - test_reads.test_invalid_segment_then_read. The flush half is not built yet (containment).
    * - 3
      - Stamps taken at ord, which writes and completions reach by paths of different depth, let a 1 DW completion right behind a write take a stamp that leaves the write out and pass it.
      - ordering violation
      - rx numbers TLPs in wire order and every NP entry and completion part carries the count of posted writes received before it.
-     - not built yet (read path)
+     - test_reads.test_write_then_far_completion_on_one_rx_with_destination_credit_zero, test_reads.test_reads_wait_behind_writes_after_arrival_numbers_wrap
    * - 4
      - A TLP still in the rx or xlat pipeline when an event flushes ord enters the queue afterwards and is delivered after re-arm. A reset in mid-TLP leaves payload beats that pair with the next header.
      - late write, data corruption
@@ -39,7 +39,7 @@ First review
      - A read whose last part has arrived and whose descriptor is queued also gets a synthesized response on the event, so the host gets two answers.
      - invariant broken
      - One state flop per tag decides between delivery and synthesis.
-     - not built yet (read path, containment)
+     - the arrival side: test_npt.test_timeout_not_early_on_reused_tag (a last completion swept across its expiry gives one answer), test_npt.test_emission_bank_conflict. The event is not built yet (containment).
    * - 6
      - Segment VALID bits kept in SRAM start random and survive FLR and hot reset, so a write to an unprogrammed segment is forwarded with a random base.
      - data corruption
@@ -49,7 +49,7 @@ First review
      - NP grants counted over two pools. With far NP credit at zero, a granted read finds no NP entry, RX stalls and the writes behind it are stuck, in both directions a deadlock.
      - hang
      - A grant reserves both an NP entry and a local completion entry, and the unused one is released after classification.
-     - not built yet (read path). The local-entry half: test_perf.test_writes_pass_reads_waiting_for_grants.
+     - test_reads.test_writes_drain_with_far_np_credit_zero, test_perf.test_writes_pass_reads_waiting_for_grants
    * - 8
      - A run-time segment size changes a BAR's size after enumeration.
      - data corruption
@@ -59,12 +59,12 @@ First review
      - Reads over 512 bytes or over the far MRRS answered with CA fail common OS settings and every legal 4 KB read.
      - functional failure
      - Reads up to 4 KB are split at min(far MRRS, 512)-aligned boundaries into linked pieces.
-     - not built yet (read path)
+     - test_reads.test_unaligned_512_byte_and_4kb_reads, test_reads.test_far_mrrs_128_256_and_512. The link down in mid-read is not built yet (containment).
    * - 10
      - An egress that decides on the last beat leaves one idle cycle per TLP, 6 cycles per 256-byte write.
      - target missed
      - Staged sources and a decision on the second-to-last beat with projected credit.
-     - test_perf.test_posted_throughput_both_directions, test_perf.test_one_beat_tlps_leave_back_to_back. The read half is not built yet.
+     - test_perf.test_posted_throughput_both_directions, test_perf.test_one_beat_tlps_leave_back_to_back, test_read_perf.test_read_throughput_far_latency_1_5_us, test_npt.test_read_tags_back_to_back
    * - 11
      - A 64-bit segment entry in one SRAM with no write mask loses its other half on a 1 DW write.
      - data corruption
@@ -74,7 +74,7 @@ First review
      - In all-ones mode 128 outstanding 512-byte reads need 1,280 beats, past the 1,000-cycle containment bound.
      - target missed
      - A grant is given only while the cost of every accepted read's synthesized answer stays at or below 900 beats.
-     - not built yet (containment)
+     - the budget: test_read_budget. The bound is not built yet (containment).
 
 Second review
 -------------
@@ -92,12 +92,12 @@ Second review
      - A 4 KB read split into eight pieces has three issued and the rest queued when the far link drops. The NP queue answers the queued entry and the tag tracker answers the issued pieces, so the host gets two completions for one tag. A far error or a timeout on an early piece does the same.
      - invariant broken
      - Once the first piece is issued only the tag tracker answers. The rest of the NP entry is removed without a response.
-     - not built yet (read path)
+     - far error: test_reads.test_far_ur_and_ca_answered_as_one_cpl, test_npt.test_far_ur_and_ca_on_one_piece. Timeout: test_npt.test_completion_timeout_1us. The link down is not built yet (containment).
    * - 14
      - With far MPS 128 a 256-byte write leaves in two parts. It counted as delivered at its first header, so a later read of the same bytes could go between the parts and return half-old data.
      - stale data
      - A split write counts as delivered only when its second header starts.
-     - the split: test_posted.test_mps128_far_side_splits_writes_both_directions. The read that could pass it is not built yet.
+     - test_reads.test_split_write_then_read_same_256_bytes, test_posted.test_mps128_far_side_splits_writes_both_directions
    * - 15
      - An FLR stops RX in mid-TLP while the controller, whose link stays up, still holds the remaining beats. After the reset the next beat is parsed as a header and user data is decoded as a TLP.
      - data corruption

@@ -10,9 +10,9 @@ The environment (``dv/tb``) builds one ``Env`` per test. It contains:
 
 - a controller model per side, which drives RX with a cocotbext-axi stream source, takes TX with a sink, counts NP grant pulses and holds non-posted TLPs back until it has one, and returns far credits on the ``_limit`` inputs a few cycles after each TLP it receives;
 - a host per side, which enumerates its side through configuration TLPs and issues configuration, BAR0 and window requests;
-- a far memory per side, written by the memory writes that leave that side's TX;
+- a far memory per side, written by the memory writes that leave that side's TX, which also answers the read pieces that leave that side's TX as a completer would, with a latency, a completion size (64-byte RCB splits up to whole pieces), an order across tags, a status, poison, a hold or a drop chosen per test or per request;
 - the reference model, which predicts the outcome of every RX TLP at the moment it takes its place on the stream: the TLPs forwarded to the far TX, the local completion, the logged cause, counters, Device Status bits and the error messages that may follow;
-- a scoreboard that matches every TX TLP against the model, keeps posted writes in order per direction and compares the far memories at the end.
+- a scoreboard that matches every TX TLP against the model, keeps posted writes in order per direction and compares the far memories at the end. For reads it checks the three invariants of the requirements: every forwarded read gets completions that total exactly its byte count or one error or synthesized completion, never both; posted writes arrive in order, never lost or duplicated; and no piece or answer passes an earlier posted write of its direction, except an answer to a read with Relaxed Ordering. Tags are checked for range and for reuse while outstanding.
 
 Every TLP is built and parsed with the ``Tlp`` class of cocotbext-pcie, extended for message headers, so header encoding is checked against an independent implementation. Raw header DWs are used only for headers that class cannot build (reserved Fmt and Type values, TLP prefixes) and for beat counts that disagree with Length.
 
@@ -134,7 +134,7 @@ Each case in the first four tests runs twice, once with every reporting enable a
    * - ``test_unsupported_types_refused``
      - I/O read and write, MRdLk with 32 and 64-bit addresses, FetchAdd, Swap and CAS, Type 1 configuration read and write, a write and a read behind a TLP prefix, and AT nonzero on a write and a read
    * - ``test_routing_and_window_refusals``
-     - no BAR hit below and above 4 GB and with the unused header lanes ``tdata[127:96]`` driven, Memory Space Enable clear for a window write, a BAR0 read and a BAR0 write, a requester-ID miss, an invalid segment, far Bus Master Enable clear, and window reads refused with UR in this release
+     - no BAR hit below and above 4 GB and with the unused header lanes ``tdata[127:96]`` driven, Memory Space Enable clear for a window write, a BAR0 read and a BAR0 write, a requester-ID miss, an invalid segment, far Bus Master Enable clear, and two window reads forwarded as one piece each and answered with the far data, with no log, counter or message
    * - ``test_register_poison_function_and_completion_errors``
      - BAR0 read and write of 3 DW, poisoned configuration and BAR0 writes (nothing applied, no bus and device capture), configuration read and write of function 1, a poisoned window write forwarded with EP and not logged, two messages from the host consumed without a log, and completions with and without data that match no read
    * - ``test_error_message_enables_every_combination``
@@ -174,11 +174,129 @@ Performance and flow control (``test_perf.py``)
    * - ``test_posted_latency_unloaded_every_size``
      - one write at a time for every size from 1 to 64 DW, both windows and both directions, from the cycle of the RX header handshake to the cycle of the TX header handshake
    * - ``test_one_beat_tlps_leave_back_to_back``
-     - 32 window reads per side with TX held until well after all are accepted; once TX is released their 32 UR completions must take 32 consecutive cycles
+     - 32 reads of an unmapped segment per side with TX held until well after all are accepted; once TX is released their 32 UR completions must take 32 consecutive cycles
    * - ``test_write_waits_for_posted_data_credit``
      - with far posted data credit at zero, writes wait while completions on the same TX and writes the other way flow. With 16 credits exactly the first 256-byte write leaves, and all drain once credit returns
    * - ``test_writes_pass_reads_waiting_for_grants``
-     - with TX held, 40 window reads use every grant and leave reads waiting in the controller, and 16 writes sent after them still cross to the far side. Once TX is released all 40 completions arrive and the grants return
+     - with TX held, 40 reads of an unmapped segment use every grant and leave reads waiting in the controller, and 16 writes sent after them still cross to the far side. Once TX is released all 40 completions arrive and the grants return
+
+Reads (``test_reads.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test runs with random TX backpressure and RX gaps, both directions at once where it says so, and ends with the scoreboard's invariant checks and a comparison of both far memories.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_reads_both_directions_with_writes_mixed``
+     - random reads up to 4 KB and writes from both hosts at once, random far completion sizes
+   * - ``test_split_completions_interleaved_many_tags``
+     - 64-byte far completions shuffled across tags, with more than 32 reads outstanding and the interleaving asserted
+   * - ``test_unaligned_512_byte_and_4kb_reads``
+     - unaligned 512-byte reads, whole 4 KB pages and reads that end near a page boundary, with 10-bit tags
+   * - ``test_every_size_1_to_64_dw_at_several_offsets``
+     - every Length of 1 to 64 DW at four offsets with trimmed byte enables, and all 16 byte enables of a one-DW read
+   * - ``test_far_mrrs_128_256_and_512``
+     - far MRRS 128, 256, 512 and a code above 512, with the number and size of pieces checked
+   * - ``test_near_mps_128_and_256``
+     - near MPS 128, 256 and a code above 256, with the number and length of the answers checked
+   * - ``test_reads_wait_behind_writes_with_zero_posted_credit``
+     - no posted header credit on TX Y: no piece passes the held writes, the writes drain once credit returns and the reads return the new data
+   * - ``test_reads_wait_behind_writes_after_arrival_numbers_wrap``
+     - the same after 300 writes per direction, so the ordering numbers have wrapped
+   * - ``test_writes_drain_with_far_np_credit_zero``
+     - 40 reads and then 16 writes from each host with far NP credit at zero in both directions: the writes drain
+   * - ``test_write_then_read_same_bytes``
+     - a read right behind a write of the same bytes returns the new data, also at far MPS 128
+   * - ``test_write_then_far_completion_on_one_rx_with_destination_credit_zero``
+     - a write and a far completion back to back on one RX with the destination's posted credit at zero: the write leaves first
+   * - ``test_split_write_then_read_same_256_bytes``
+     - far MPS 128 and posted data credit for one half of a 256-byte write: the read of the same bytes waits for the second part
+   * - ``test_relaxed_ordering_answer_passes_blocked_write``
+     - an answer to a read with Relaxed Ordering passes a write held by credit, and an answer without it waits
+   * - ``test_unexpected_completions_dropped_logged_and_counted``
+     - nine kinds of bad completion and three in the middle of a piece, with reporting on and off: cause 9, the header log, ``CNT_UNEXP_CPL``, Device Status, ERR_COR, and the read still completes
+   * - ``test_poisoned_completion_sets_ep_on_every_answer``
+     - EP on all 16 answers of a 4 KB read with one poisoned far completion, and on a one-piece read
+   * - ``test_far_ur_and_ca_answered_as_one_cpl``
+     - a far UR or CA on any piece gives one Cpl with the read's Byte Count, Lower Address and Length 0, the unsent pieces are not sent, and every tag is usable afterwards
+   * - ``test_extended_tag_off_uses_tags_0_to_31``
+     - with side Y's Extended Tag Field Enable clear only tags 0 to 31 are used, 32 at most outstanding, and 48 once it is set
+   * - ``test_128_reads_outstanding``
+     - exactly 128 pieces outstanding per direction at the peak
+   * - ``test_invalid_segment_then_read``
+     - a read and a write to an invalid segment, each followed by a good read: UR or drop, then data
+
+Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_perf.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_timeout_window_1_7_and_10_us_both_modes``
+     - a dropped piece at T = 1, 7 and 10 us in Completer Abort and all-ones mode: the answer comes no earlier than T after the piece's header left TX Y and within the specification's bound, and a completion just under T is delivered as data
+   * - ``test_timeout_window_50000_us_both_modes``
+     - the same at T = 50,000 us
+   * - ``test_completion_in_quarantine_dropped_and_logged``
+     - a completion for a timed-out piece during its quarantine is dropped, logged with cause 9 and counted
+   * - ``test_multi_piece_timeout_one_answer_late_data_dropped``
+     - one piece of a split read times out: exactly one answer, and the other pieces' late data dropped without a log
+   * - ``test_timeout_not_early_on_reused_tag``
+     - tag model finding 3 at the top level
+   * - ``test_far_ur_while_next_piece_issues``
+     - tag model finding 4 at the top level
+   * - ``test_far_ur_with_completions_blocked``
+     - tag model finding 2 at the top level
+   * - ``test_read_throughput_far_latency_1_5_us``
+     - the read target: 512-byte reads against 863 cycles of far latency, 256-byte far completions, far MRRS 512, no backpressure
+   * - ``test_read_throughput_far_mrrs_256``, ``test_read_throughput_64_byte_far_completions``
+     - the same with far MRRS 256 and with 64-byte far completions, measured and printed only
+
+Tag tracker unit testbench (``test_npt.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tnb_npt`` has a testbench of its own, built as a second Verilator group with ``tnb_npt`` as its top. It plays the egress of the far side (issues pieces with the ready tag and reports their start), the far completer (completion parts as rx presents them), the Cpl queue of ord and the egress of the near side, and checks every output against its own model of the specification on every cycle: answers field by field with their data, descriptors, tag use, unexpected-completion reports, abandons, and the timeout window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - adds
+   * - ``test_read_sizes_offsets_and_byte_enables``
+     - every size of 1 to 128 DW at every DW offset of a 512-byte block at MRRS 128 and MPS 128, a share of offsets at the other five MRRS and MPS settings, and all 16 byte enables of one-DW reads
+   * - ``test_four_kilobyte_reads``
+     - 4 KB reads with four byte enable pairs at all six settings
+   * - ``test_interleaved_completions_64_byte_splits``
+     - 750 random reads, 64-byte splits in random order across tags, full backpressure
+   * - ``test_all_tags_busy_and_reused``, ``test_far_extended_tag_off_uses_32_tags``
+     - all 128 (or 32) tags held, ready low, then reuse
+   * - ``test_poisoned_completion_sets_ep_on_every_answer``
+     - EP on every answer of a read with a poisoned part
+   * - ``test_far_ur_and_ca_on_one_piece``
+     - UR or CA on the first, a middle or the last piece, also after data: one answer, orphan data dropped without a report, unissued pieces abandoned
+   * - ``test_unexpected_completions_logged``
+     - 19 kinds of unexpected completion and a duplicate after the last part, each reported with its header, and the read then completes
+   * - ``test_completion_timeout_1us``, ``_7us``, ``_10us``
+     - a silent read, a missing middle piece, a half-answered piece and a timeout with pieces unissued, in both answer modes
+   * - ``test_timeout_value_taken_when_piece_starts``
+     - a change of T applies only to later pieces
+   * - ``test_late_completion_dropped_in_quarantine``, ``test_quarantine_ends_within_window``
+     - a late completion is reported, an orphan's is not, and the timed-out tag returns after more than 2T and by 2(T + T/8)
+   * - ``test_aborted_part_waits_for_timeout``
+     - a part aborted by rx does not count, and the read times out
+   * - ``test_far_ur_with_completions_blocked``, ``test_timeout_not_early_on_reused_tag``, ``test_far_ur_while_next_piece_issues``
+     - tag model findings 2, 3 and 4
+   * - ``test_emission_bank_conflict``, ``test_read_tags_back_to_back``
+     - the bank conflict and back-to-back issue decisions of the tag model
+   * - ``test_read_throughput_512_bytes``
+     - cycles per 512-byte read answered with 256-, 128- and 64-byte far completions, printed only
 
 Targets
 -------
@@ -198,7 +316,7 @@ Targets
      - ``make test MODULE=test_perf``, ``test_posted_latency_unloaded_every_size``
    * - 512-byte reads against 1.5 us of far latency
      - at least 85 % of the posted figure
-     - not measured, because reads are not forwarded in this release
+     - ``make test MODULE=test_read_perf``, ``test_read_throughput_far_latency_1_5_us``
    * - every outstanding request completed after a link-down
      - within 1,000 cycles
      - not measured, because containment is not built in this release
@@ -279,7 +397,7 @@ Credits (``test_credits.py``)
 Design review findings
 ----------------------
 
-The findings are listed in the design review. Those whose part is not built in this release have no test yet.
+The findings are listed in the design review. Parts of a finding that belong to containment have no test yet.
 
 .. list-table::
    :header-rows: 1
@@ -287,27 +405,41 @@ The findings are listed in the design review. Those whose part is not built in t
 
    * - #
      - covered by
-   * - 1, 2, 3, 5, 9, 12, 13, 15, 16, 17, 18
-     - not built yet (read path or containment)
+   * - 1
+     - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes``, and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
+   * - 2
+     - the arrival side: ``test_invalid_segment_then_read``. The link-down half waits for containment.
+   * - 3
+     - ``test_write_then_far_completion_on_one_rx_with_destination_credit_zero``
    * - 4
-     - payload rollback after a length error: the Length and beat count cases of ``test_malformed_tlps_dropped_and_logged``, each followed by a good write. Reset in mid-TLP: ``test_global_reset_in_mid_traffic_both_directions``. Epochs are not built yet.
+     - payload rollback after a length error: the Length and beat count cases of ``test_malformed_tlps_dropped_and_logged``, each followed by a good write. Reset in mid-TLP: ``test_global_reset_in_mid_traffic_both_directions``. Epochs wait for containment.
+   * - 5
+     - the arrival side, one answer per read whatever arrives in the same cycle: ``test_timeout_not_early_on_reused_tag`` of the unit testbench, which sweeps a last completion across its expiry, and ``test_emission_bank_conflict``. The event half waits for containment.
    * - 6
-     - ``test_segments_invalid_from_random_start`` and ``test_global_reset_in_mid_traffic_both_directions`` for the global reset. The function reset is not built yet.
+     - ``test_segments_invalid_from_random_start`` and ``test_global_reset_in_mid_traffic_both_directions`` for the global reset. The function reset waits for containment.
    * - 7
-     - the local-entry half: ``test_writes_pass_reads_waiting_for_grants``. Far NP credit is not used in this release.
+     - ``test_writes_drain_with_far_np_credit_zero`` and ``test_writes_pass_reads_waiting_for_grants``
    * - 8
      - ``test_bar_sizing_by_writing_all_ones`` and ``test_first_and_last_byte_of_segments_0_and_255``
+   * - 9
+     - ``test_unaligned_512_byte_and_4kb_reads`` and ``test_far_mrrs_128_256_and_512``. A link down in the middle of a split read waits for containment.
    * - 10
-     - ``test_posted_throughput_both_directions`` and ``test_one_beat_tlps_leave_back_to_back``. The read half is not built yet.
+     - ``test_posted_throughput_both_directions``, ``test_one_beat_tlps_leave_back_to_back``, ``test_read_throughput_far_latency_1_5_us`` and ``test_read_tags_back_to_back``
    * - 11
      - ``test_segment_entry_written_in_either_dw_order_or_as_one_write``
+   * - 12
+     - the grant budget: ``test_read_budget``. The 1,000-cycle bound waits for containment.
+   * - 13
+     - a far UR with a read partly issued: ``test_far_ur_and_ca_answered_as_one_cpl`` and ``test_far_ur_and_ca_on_one_piece``. A timeout with pieces unissued: ``test_completion_timeout_1us``. The link-down case waits for containment.
    * - 14
-     - the split: ``test_mps128_far_side_splits_writes_both_directions``. The read that could pass it is not built yet.
+     - ``test_split_write_then_read_same_256_bytes``
+   * - 15, 16, 17, 18
+     - wait for containment
 
 Planned tests for parts not built
 ---------------------------------
 
-These directed tests are fixed now and will be written with the read path and containment. Each names the design review finding it covers.
+These directed tests are fixed now and will be written with containment. Each names the design review finding it covers.
 
 .. list-table::
    :header-rows: 1
@@ -315,22 +447,16 @@ These directed tests are fixed now and will be written with the read path and co
 
    * - #
      - planned test
-   * - 1
-     - completion timeout at T = 1, 7, 10 and 50,000 us: nothing times out before T, every piece by T + T/8, and a completion arriving just under T is delivered
    * - 2
-     - a link down with unstarted posted writes ahead of a queued completion, and a write to an invalid segment followed by a read of the same side: both reads complete
-   * - 3
-     - a write followed back to back by a completion on one RX stream, with the destination's posted credit held at zero: the write leaves first
+     - a link down with unstarted posted writes ahead of a queued completion: the completion is answered
    * - 5
      - a link down with completion descriptors queued, and a link down in the same cycle as a read's last part arrives: each read gets exactly one kind of answer
    * - 9
-     - 4 KB reads and unaligned 512-byte reads with far MRRS 128, 256 and 512, and a link down in the middle of a split read
+     - a link down in the middle of a split read
    * - 12
      - a link down at the largest outstanding load the grant budget admits, in Completer Abort and in all-ones mode, measured against 1,000 cycles
    * - 13
-     - a 4 KB read in eight pieces with three issued and the fourth held by zero NP credit when the far link drops, and the same with a far UR and with a timeout on the first piece: exactly one completion for the tag, and a later read that reuses the tag gets its own data
-   * - 14
-     - far MPS 128 and 128 bytes of posted data credit: a 256-byte write followed by a read of the same bytes; the read sees both halves new, with the arbiter free to pick the read between the parts
+     - a 4 KB read in eight pieces with three issued and the fourth held by zero NP credit when the far link drops: exactly one completion for the tag, and a later read that reuses the tag gets its own data
    * - 15
      - an FLR of side Y while rx Y holds the header and two payload beats of a 256-byte write, the controller presenting the last two beats after the FLR ends, followed by a configuration read: the beats are discarded and the read is answered
    * - 16
@@ -340,7 +466,7 @@ These directed tests are fixed now and will be written with the read path and co
    * - 18
      - 128 fully arrived 512-byte reads held behind TX X when link Y drops in CA mode, and 4 KB reads at side X MPS 128 in all-ones mode: every read answered within 1,000 cycles
 
-The protocol models add these directed tests, one per counterexample or decision (Protocol models, Findings and Checking the checks):
+The protocol models add these directed tests for containment (Protocol models, Findings and Checking the checks). Their other tests are written, in the tables above.
 
 .. list-table::
    :header-rows: 1
@@ -350,22 +476,17 @@ The protocol models add these directed tests, one per counterexample or decision
      - case
    * - ``test_completion_in_rx_at_link_down``
      - B reads 512 bytes of A's memory and A's link drops 1 to 6 cycles after the completion header is taken on RX A: one Completer Abort, no unexpected completion counted
-   * - ``test_far_ur_with_completions_blocked``
-     - every piece answered with UR while side X's completion credit is held at zero and 140 one-piece reads are sent: RX Y never stalls and every read gets one UR
-   * - ``test_timeout_not_early_on_reused_tag``
-     - T = 1 us with several tags due at one wheel step, one completion returned in that cycle and new reads issued at once: no read answered sooner than T after its issue
-   * - ``test_far_ur_while_next_piece_issues``
-     - piece 1 of a 1 KB read answered with UR within 4 cycles of the issue of piece 2: one UR, piece 2's completion dropped without a log, all tags usable afterwards
    * - ``test_flr_late_completion_dropped``
      - a far FLR with a read outstanding, then its completion: dropped, and the tag not reused before it
-   * - ``test_read_tags_back_to_back``
-     - one-DW reads granted every cycle with two free tags
-   * - ``test_emission_bank_conflict``
-     - the last part of a read written in the bank its emission reads first
    * - ``test_link_down_at_completion_grant``, ``test_link_down_at_last_part``
      - far link down swept over the cycles around a completion grant and after a last part
    * - ``test_flr_between_split_completions``
      - far FLR after the first of four 64-byte completions of a piece
+
+Mutation
+--------
+
+``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv``). Row m01 is waived as equivalent, with its reason in the table. The rows for containment and the message unit are drawn when those land.
 
 Not checked
 -----------
@@ -373,4 +494,5 @@ Not checked
 - Counter saturation at all ones, because 2^32 errors cannot be simulated. Only the clear on write and the count are checked.
 - An error raised in the cycle its kind of message is being sent, which the tests cannot place from the ports.
 - Hot reset, FLR, link down and Initiate Function Level Reset, whose behaviour is not built in this release. The tests drive ``i_link_up`` high and ``i_hot_reset`` and ``i_flr`` low throughout.
-- The containment, message and MSI-X registers, which are not built in this release and read as zero.
+- The containment, message and MSI-X registers, which are not built in this release and read as zero, apart from ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES``.
+- Three or more values of ``CPL_TIMEOUT`` with pieces outstanding at once. Only a change between two values is tested.
