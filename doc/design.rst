@@ -50,6 +50,10 @@ A configuration write stops S1 from taking the next TLP until cfg has applied it
 
 The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion.
 
+In all-ones mode the grant also keeps to the answer budget of the interface specification (Flow control and the non-posted grant). ``tnb_rx_grant`` holds the total cost of the forwarded reads (14 bits, enough for 160 reads of 96 beats) and the count of grants whose TLP has not left S4. S3 computes the cost of every TLP for both MPS sizes, ``(n >> 4) + (n >> 5) + 2`` and ``(n >> 4) + (n >> 6) + 2`` with n = Length - 1 taken modulo 1,024, and S4 picks one with the current MPS. The cost travels with the read in ``np_desc_t.cost`` and in the ``npt_issue_t.cost`` of its first piece. ``tnb_npt_reads`` keeps it under the head tag, and ``tnb_npt`` XY hands it back on ``o_cost_release_valid`` and ``o_cost_release`` one cycle after the read is freed (its last tag released by the emission), at most once per cycle, to ``i_cost_release_valid`` and ``i_cost_release`` of rx X.
+
+A classification moves the total and the unclassified count at the same edge, so their sum never dips below what is owed. The budget is sampled in two stages: the committed cost (the total plus the count times 80 or 96, a shift and a three-input add), then three compares of it against 900 less one to three worst cases. In the grant cycle the number of grants given in the two cycles since the sample selects one compare, so the cap is exact and no adder sits in the grant path. Grants wait for two cycles after an MPS change, while the sample and the reads classified since then may still carry the old size. A release reaches the total one cycle after it arrives, and the grant pulse it allows leaves four cycles after it arrives. A grant stays in the unclassified count for about eight cycles (grant pulse, controller, S0 to S4), less than the 11.8 cycles between reads of the read target, so a read stream keeps about 80 reads of 512 bytes in flight in all-ones mode.
+
 The P header free count that rx sees is the smaller of the free header entries and the free arrival numbers (63 less the unretired ones), so a run of writes dropped after S3 behind a stalled write can never wrap the numbering.
 
 Unit interfaces
@@ -238,6 +242,9 @@ The near side is X (the requester's side) and the far side is Y.
    * - completion parts, from rx Y
      - ``i_cpl_valid``, ``i_cpl_hdr`` (``tlp_hdr_t``), ``i_cpl_stamp``, ``i_cpl_beat_valid``, ``i_cpl_beat_data`` (512), ``i_cpl_beat_last``, ``i_cpl_abort``
      - header at S3 together with the first payload beat of a CplD, the following beats one per cycle at most, ``i_cpl_beat_last`` on the last beat when Length agrees, ``i_cpl_abort`` alone after the last beat when it does not. A Cpl without data has a header and no beats.
+   * - answer budget, to rx X
+     - ``o_cost_release_valid``, ``o_cost_release`` (``COST_W``)
+     - the cost of a read handed back once the read is freed
    * - unexpected completions, to cfg Y
      - ``o_unexp_valid``, ``o_unexp_hdr`` (``tlp_hdr_t``)
      - one pulse per logged unexpected completion, with its header

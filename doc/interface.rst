@@ -146,7 +146,14 @@ Flow control and the non-posted grant
 
 The credit inputs of side Y are the cumulative credit limits that side Y's link partner has advertised. The bridge keeps its own consumed counters, 12 bits for headers and 16 bits for data, and starts a TLP on TX Y only if, for every class the TLP uses, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``. A TLP needs one header credit and one data credit per 16 bytes of payload. A class whose ``_infinite`` input is set is not checked. The consumed counters are cleared by the global reset. Limits may change in any cycle and only grow, modulo the counter width.
 
-The RX stream has a single ready, so the bridge cannot let a posted write pass a non-posted TLP that it cannot take. The controller therefore holds non-posted TLPs back until it has a grant. Each pulse of ``o_np_grant`` allows one non-posted TLP on RX, and the controller counts pulses it has not used. Posted TLPs and completions need no grant and may pass held non-posted TLPs. A non-posted TLP sent without an unused grant is a protocol error of the controller. The bridge issues at most one pulse per cycle and never holds more than 32 grants unused. After the global reset it issues its 32 grants in the first cycles, and whenever the bridge is idle the controller holds 32 unused grants. A TLP with a TLP prefix or with a reserved Fmt and Type combination is sent without a grant and never uses one.
+The RX stream has a single ready, so the bridge cannot let a posted write pass a non-posted TLP that it cannot take. The controller therefore holds non-posted TLPs back until it has a grant. Each pulse of ``o_np_grant`` allows one non-posted TLP on RX, and the controller counts pulses it has not used. Posted TLPs and completions need no grant and may pass held non-posted TLPs. A non-posted TLP sent without an unused grant is a protocol error of the controller. The bridge issues at most one pulse per cycle and never holds more than 32 grants unused. After the global reset it issues its 32 grants in the first cycles. A TLP with a TLP prefix or with a reserved Fmt and Type combination is sent without a grant and never uses one.
+
+While side X's ``CONT_CTRL.ALL_ONES`` is set, the grants on RX X are also limited by an answer budget, so that the reads the bridge has taken can all be answered with all-ones data in bounded time (see Containment). The cost of a read is the number of beats of such an answer on TX X, ``ceil(B / M) + ceil(B / 64)``, where B is its Length in bytes (Length x 4, Length 0 meaning 4,096) and M is side X's Max_Payload_Size in bytes (128, or 256 for every larger code) as set by the configuration writes received on RX X before the read. A 4 KB read costs 80 at M = 256 and 96 at M = 128. The budget counts:
+
+- every read forwarded through a window, at its cost, from its classification until its answer has been built and the first completion of the answer has started on TX X;
+- every grant issued and not yet used, and every non-posted TLP received on it that the bridge has not yet classified, at the cost of a 4 KB read at side X's current M.
+
+A request answered by the bridge itself (refused, BAR0 or configuration) costs nothing once classified. The bridge issues a grant only if the budget, with the new grant counted, stays at or below 900. When the bridge is idle the controller therefore holds 32 unused grants with ``ALL_ONES`` clear, and with it set 11 at M = 256 and 9 at M = 128. The cost is kept while ``ALL_ONES`` is clear too, but does not limit the grants then. Grants already issued are never taken back, so after ``ALL_ONES`` is set or M is lowered the budget may stand above 900, and no grant is issued until enough reads have been answered.
 
 ``o_rx_tready`` falls when the posted queue toward the far side is close to full, and for up to three cycles after a configuration write while it takes effect. It never waits on the far side for a non-posted TLP or a completion.
 
@@ -691,7 +698,7 @@ Containment events are a link down, a hot reset or an FLR of either side (the FL
 - Completions, local completions and messages queued toward the failed side that have not started are dropped and their tags freed. On an FLR the completion of the configuration write that set Initiate Function Level Reset is sent first.
 - On a link down or hot reset the failed side's controller abandons any TLP in flight, and the RX beat state is cleared. On an FLR the link stays up, so the remaining beats of a TLP interrupted on RX are discarded through ``tlast`` before a new header is parsed.
 - Tags of the live side's reads are freed at once on a link down or hot reset. On an FLR or egress stall they stay reserved until their completion arrives (and is dropped) or their timeout expires.
-- In all-ones mode the bridge grants a non-posted TLP only while the cost of answering every accepted read stays at or below 900 TX beats, where a read's cost is one header per side X MPS plus one beat per 64 bytes, and a granted but unclassified read costs a 4 KB read at side X's MPS (96 beats at MPS 128, 80 at MPS 256). Every outstanding request is then answered within 1,000 cycles of the event in both modes.
+- In all-ones mode the non-posted grant keeps to the answer budget of Flow control and the non-posted grant. Every outstanding request is then answered within 1,000 cycles of the event in both modes.
 - Traffic is re-armed only after an arm write from each side, the failed side out of reset with its link up, and the flush finished.
 
 The protocol models (Protocol models, Decisions and Findings) fixed these further rules:

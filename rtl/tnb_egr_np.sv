@@ -55,6 +55,7 @@ module tnb_egr_np
     logic [9:0]              tag;
     logic [11:0]             read_addr;
     logic [READ_BYTES_W-1:0] read_bytes;
+    logic [COST_W-1:0]       cost;
     logic [SPAN_W-1:0]       step;          // DWs of a whole piece
   } read_t;
 
@@ -108,6 +109,7 @@ module tnb_egr_np
     incoming_read.read_addr = {i_desc.address[11:2], first_byte(i_desc.first_be)};
     incoming_read.read_bytes = {desc_dws, 2'b00} - READ_BYTES_W'(skip_below(i_desc.first_be[2:0])) -
         READ_BYTES_W'(skip_above(desc_end_be));
+    incoming_read.cost = i_desc.cost;
     incoming_read.step = desc_step;
   end
 
@@ -278,6 +280,7 @@ module tnb_egr_np
     incoming.issue.ns = read_r.ns;
     incoming.issue.read_addr = read_r.read_addr;
     incoming.issue.read_bytes = read_r.read_bytes;
+    incoming.issue.cost = piece_first_r ? read_r.cost : '0;
   end
 
   // STAGE
@@ -387,6 +390,10 @@ module tnb_egr_np
   a_dws_add_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant && o_stage_issue.last |-> sva_dws == (LEFT_W + 1)'(sva_read_dws_r));
+
+  a_cost_with_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant && o_stage_issue.first |-> o_stage_issue.cost == read_r.cost);
 
   a_piece_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,7 +37,9 @@ module tnb_npt
     output logic                          o_fcpl_pld_valid,
     output logic       [      DATA_W-1:0] o_fcpl_pld_data,
     input  logic                          i_fcpl_pld_pop,
-    input  logic                          i_fcpl_started
+    input  logic                          i_fcpl_started,
+    output logic                          o_cost_release_valid,
+    output logic       [      COST_W-1:0] o_cost_release
 );
 
   // FILL, tags to buffer
@@ -91,7 +93,9 @@ module tnb_npt
       .i_release_valid     (release_valid),
       .i_release_tag       (release_tag),
       .i_answer_started    (answer_started),
-      .i_answer_started_tag(answer_started_tag)
+      .i_answer_started_tag(answer_started_tag),
+      .o_cost_release_valid(o_cost_release_valid),
+      .o_cost_release      (o_cost_release)
   );
 
   tnb_npt_buf u_buf (

@@ -129,7 +129,7 @@ module tnb_npt_emit
   logic                  unused_issue;
 
   assign unused_issue = ^{i_issue.last, i_issue.piece_dw[11:9], i_issue.piece_dws[7],
-                          i_issue.piece_la, i_issue.piece_bytes};
+                          i_issue.piece_la, i_issue.piece_bytes, i_issue.cost};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -6,6 +6,7 @@ module tnb_npt_reads
     input  logic                      i_rst_n,
     input  logic                      i_open,                // first piece issued
     input  logic      [    TAG_W-1:0] i_open_tag,
+    input  logic      [   COST_W-1:0] i_open_cost,
     input  logic                      i_add,                 // later piece issued
     input  logic      [    TAG_W-1:0] i_add_head,
     input  logic                      i_issue_last,
@@ -32,7 +33,9 @@ module tnb_npt_reads
     output logic      [     TAGS-1:0] o_open_reads,
     output logic      [     TAGS-1:0] o_answered_reads,
     output logic                      o_desc_valid,
-    output cpl_desc_t                 o_desc
+    output cpl_desc_t                 o_desc,
+    output logic                      o_cost_release_valid,  // a read was let go, with its cost
+    output logic      [   COST_W-1:0] o_cost_release
 );
 
   // STATES AND SIZES
@@ -138,6 +141,39 @@ module tnb_npt_reads
 
   assign o_desc_valid = desc_valid_r;
   assign o_desc       = desc_r;
+
+  // ANSWER COST
+  // Kept under the head tag from the first issue and handed back when the read is let go,
+  // which happens for at most one read per cycle
+  logic [COST_W-1:0] read_cost_r          [TAGS];
+  logic              read_freed;
+  logic              cost_release_valid_r;
+  logic [COST_W-1:0] cost_release_r;
+
+  assign read_freed = o_release_pinned || o_release_last;
+
+  always_ff @(posedge i_clk) begin
+    if (i_open) begin
+      read_cost_r[i_open_tag] <= i_open_cost;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cost_release_valid_r <= 1'b0;
+    end else begin
+      cost_release_valid_r <= read_freed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_freed) begin
+      cost_release_r <= read_cost_r[i_release_head];
+    end
+  end
+
+  assign o_cost_release_valid = cost_release_valid_r;
+  assign o_cost_release       = cost_release_r;
 
   // READ NEXT STATE
   // Same order as the tags: the last piece written, the issue, the check, the release, the
@@ -284,6 +320,11 @@ module tnb_npt_reads
   a_answer_started_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_answer_started |-> read_state_r[i_answer_started_tag] == READ_QUEUED);
+
+  a_freed_read_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_freed |-> read_state_r[i_release_head] == READ_QUEUED
+      && read_state_nxt[i_release_head] == READ_FREE);
 
   a_data_release_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,8 +21,8 @@ module tnb_npt_tags
     input  logic                          i_cpl_abort,
     output logic                          o_fill_valid,
     output logic       [       TAG_W-1:0] o_fill_tag,
-    output logic       [             6:0] o_fill_dw,            // address bits 8:2 of the first DW
-    output logic       [             6:0] o_fill_dws,           // DWs of the part, 1..64
+    output logic       [             6:0] o_fill_dw,             // address bits 8:2 of the first DW
+    output logic       [             6:0] o_fill_dws,            // DWs of the part, 1..64
     input  logic                          i_part_written,
     input  logic       [       TAG_W-1:0] i_part_written_tag,
     output logic                          o_unexp_valid,
@@ -32,7 +32,9 @@ module tnb_npt_tags
     input  logic                          i_release_valid,
     input  logic       [       TAG_W-1:0] i_release_tag,
     input  logic                          i_answer_started,
-    input  logic       [       TAG_W-1:0] i_answer_started_tag
+    input  logic       [       TAG_W-1:0] i_answer_started_tag,
+    output logic                          o_cost_release_valid,
+    output logic       [      COST_W-1:0] o_cost_release
 );
 
   // STATES AND SIZES
@@ -412,6 +414,7 @@ module tnb_npt_tags
       .i_rst_n             (i_rst_n),
       .i_open              (i_issue_valid && i_issue.first),
       .i_open_tag          (o_tag),
+      .i_open_cost         (i_issue.cost),
       .i_add               (i_issue_valid && !i_issue.first),
       .i_add_head          (issue_head_r),
       .i_issue_last        (i_issue.last),
@@ -438,7 +441,9 @@ module tnb_npt_tags
       .o_open_reads        (open_reads),
       .o_answered_reads    (answered_reads),
       .o_desc_valid        (o_desc_valid),
-      .o_desc              (o_desc)
+      .o_desc              (o_desc),
+      .o_cost_release_valid(o_cost_release_valid),
+      .o_cost_release      (o_cost_release)
   );
 
   always_comb begin

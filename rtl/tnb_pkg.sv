@@ -59,6 +59,8 @@ package tnb_pkg;
   localparam int TIMEOUT_US_W = 16;
   localparam int TIMEOUT_US_MAX = 50_000;
   localparam int ARRIVAL_W = 7;  // posted arrival numbers, at most 63 unretired
+  localparam int COST_W = 7;  // TX beats of one read's answer, at most 96
+  localparam int COST_LIMIT = 900;  // answer beats held in all-ones mode
 
   // SIDES
   localparam logic SIDE_A = 1'b0;
@@ -221,25 +223,27 @@ package tnb_pkg;
     logic                 ns;
     logic [15:0]          requester_id;  // as received
     logic [9:0]           tag;           // as received
+    logic [COST_W-1:0]    cost;          // TX beats of its answer
     logic [ARRIVAL_W-1:0] stamp;         // posted writes received before it
   } np_desc_t;
 
   // Piece handed to the tag tracker when the egress takes the ready tag for it
   typedef struct packed {
-    logic        first;         // first piece of its read
-    logic        last;          // last piece of its read
-    logic [11:2] piece_dw;      // address of the piece's first DW, bits 11:2
-    logic [7:0]  piece_dws;     // DWs of the piece, 1..128
-    logic [6:0]  piece_la;      // first byte the piece expects, bits 6:0
-    logic [9:0]  piece_bytes;   // bytes the piece expects, 1..512
-    logic [15:0] requester_id;  // of the read, valid with first
-    logic [9:0]  tag;
-    logic [2:0]  tc;
-    logic        ido;
-    logic        ro;
-    logic        ns;
-    logic [11:0] read_addr;     // first byte of the read, bits 11:0
-    logic [12:0] read_bytes;    // byte count of the read, 1..4096
+    logic              first;         // first piece of its read
+    logic              last;          // last piece of its read
+    logic [11:2]       piece_dw;      // address of the piece's first DW, bits 11:2
+    logic [7:0]        piece_dws;     // DWs of the piece, 1..128
+    logic [6:0]        piece_la;      // first byte the piece expects, bits 6:0
+    logic [9:0]        piece_bytes;   // bytes the piece expects, 1..512
+    logic [15:0]       requester_id;  // of the read, valid with first
+    logic [9:0]        tag;
+    logic [2:0]        tc;
+    logic              ido;
+    logic              ro;
+    logic              ns;
+    logic [11:0]       read_addr;     // first byte of the read, bits 11:0
+    logic [12:0]       read_bytes;    // byte count of the read, 1..4096
+    logic [COST_W-1:0] cost;          // TX beats of the read's answer, valid with first
   } npt_issue_t;
 
   typedef enum logic [1:0] {

@@ -14,8 +14,9 @@ module tnb_rx
     input  logic                        i_rx_tvalid,
     output logic                        o_rx_tready,
     output logic                        o_np_grant,
-    input  cfg_state_t                  i_cfg_state,          // own side
-    input  logic                        i_far_master_enable,  // Bus Master Enable of the far side
+    input  cfg_state_t                  i_cfg_state,           // own side
+    input  logic                        i_all_ones,            // own side's CONT_CTRL.ALL_ONES
+    input  logic                        i_far_master_enable,   // Bus Master Enable of the far side
     output logic                        o_lookup_valid,
     output logic                        o_lookup_window,
     output logic       [ SEG_IDX_W-1:0] o_lookup_index,
@@ -32,7 +33,7 @@ module tnb_rx
     input  logic       [          63:0] i_table_rdata,
     output logic                        o_p_hdr_valid,
     output p_desc_t                     o_p_hdr,
-    output logic                        o_p_drop,             // counted write dropped after S3
+    output logic                        o_p_drop,              // counted write dropped after S3
     output logic                        o_pld_valid,
     output logic       [    DATA_W-1:0] o_pld_data,
     output logic                        o_pld_commit,
@@ -42,6 +43,8 @@ module tnb_rx
     output logic                        o_np_valid,
     output np_desc_t                    o_np_desc,
     input  logic                        i_np_release,
+    input  logic                        i_cost_release_valid,  // the tag tracker let go of a read
+    input  logic       [    COST_W-1:0] i_cost_release,
     output logic                        o_cpl_valid,
     output tlp_hdr_t                    o_cpl_hdr,
     output logic       [ ARRIVAL_W-1:0] o_cpl_stamp,
@@ -157,6 +160,8 @@ module tnb_rx
   logic s4_abort_r;
   logic [1:0] s4_dw_valid_r;
   logic [63:2] s4_address_r;
+  logic [COST_W-1:0] s4_cost_small_r;  // answer beats at MPS 128
+  logic [COST_W-1:0] s4_cost_large_r;  // answer beats at MPS 256
   logic s4_done_r;  // last payload beat has passed
   logic s4_done_nxt;
   logic s4_error_r;  // a later payload beat broke the Length
@@ -451,6 +456,16 @@ module tnb_rx
   assign s3_low_mask = s3_window_sel_r ? WIN1_LOW[63:2] : WIN0_LOW[63:2];
   assign s3_translated = (s3_base & ~s3_low_mask) | (s3_address & s3_low_mask);
 
+  // A read's all-ones answer takes ceil(B / MPS) + ceil(B / 64) beats. With n = Length - 1,
+  // where Length 0 wraps to 1023, ceil(Length / 2^k) is (n >> k) + 1.
+  logic [       5:0] s3_blocks;  // (Length - 1) / 16
+  logic [COST_W-1:0] s3_cost_small;
+  logic [COST_W-1:0] s3_cost_large;
+
+  assign s3_blocks = 6'((s3_dw0.length - 1'b1) >> 4);
+  assign s3_cost_small = COST_W'(s3_blocks) + COST_W'(s3_blocks[5:1]) + COST_W'(2);
+  assign s3_cost_large = COST_W'(s3_blocks) + COST_W'(s3_blocks[5:2]) + COST_W'(2);
+
   always_comb begin
     s3_local_data = s3_data_r;
     if (s3_bar0_r && !s3_posted_write_r) begin
@@ -531,6 +546,7 @@ module tnb_rx
   logic s4_out;
   logic s4_error;
   logic s4_push;
+  logic [COST_W-1:0] s4_cost;
 
   assign s4_dw0 = s4_hdr_r[0];
   assign s4_dw1 = s4_hdr_r[1];
@@ -538,6 +554,9 @@ module tnb_rx
   assign s4_error = s4_error_r || (pipe_body_out && pipe_error_r[DELAY-1]);
   assign s4_push = s4_forward_r && !s4_error;
   assign s4_valid_nxt = s3_valid_r || (s4_valid_r && !s4_out);
+
+  // The cost is taken at the MPS of the cycle the read is classified
+  assign s4_cost = (mps_bytes(i_cfg_state.mps) == 9'd128) ? s4_cost_small_r : s4_cost_large_r;
 
   always_comb begin
     s4_done_nxt  = s4_done_r;
@@ -582,6 +601,8 @@ module tnb_rx
       s4_abort_r <= s3_abort_r;
       s4_dw_valid_r <= s3_dw_valid_r;
       s4_address_r <= s3_translated;
+      s4_cost_small_r <= s3_cost_small;
+      s4_cost_large_r <= s3_cost_large;
     end
   end
 
@@ -610,6 +631,7 @@ module tnb_rx
   assign o_np_desc.ns = s4_dw0.ns;
   assign o_np_desc.requester_id = s4_dw1.requester_id;
   assign o_np_desc.tag = {s4_dw0.tag9, s4_dw0.tag8, s4_dw1.tag};
+  assign o_np_desc.cost = s4_cost;
   assign o_np_desc.stamp = s4_stamp_r;
 
   // A payload that broke its Length is logged by cfg as malformed, whatever its route
@@ -658,14 +680,19 @@ module tnb_rx
 
   // NON-POSTED GRANT
   tnb_rx_grant u_grant (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_classified (s4_out && s4_np_type_r),
-      .i_forwarded  (s4_read_r),
-      .i_malformed  (s4_malformed_r || s4_error),
-      .i_np_release (i_np_release),
-      .i_loc_release(i_loc_release),
-      .o_np_grant   (o_np_grant)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_mps               (i_cfg_state.mps),
+      .i_all_ones          (i_all_ones),
+      .i_classified        (s4_out && s4_np_type_r),
+      .i_forwarded         (s4_read_r),
+      .i_malformed         (s4_malformed_r || s4_error),
+      .i_cost              (s4_cost),
+      .i_np_release        (i_np_release),
+      .i_loc_release       (i_loc_release),
+      .i_cost_release_valid(i_cost_release_valid),
+      .i_cost_release      (i_cost_release),
+      .o_np_grant          (o_np_grant)
   );
 
   // UNUSED BITS

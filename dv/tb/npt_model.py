@@ -65,7 +65,7 @@ class Packed:
 NPT_ISSUE = Packed("npt_issue_t", [
     ("first", 1), ("last", 1), ("piece_dw", 10), ("piece_dws", 8), ("piece_la", 7), ("piece_bytes", 10),
     ("requester_id", 16), ("tag", 10), ("tc", 3), ("ido", 1), ("ro", 1), ("ns", 1), ("read_addr", 12),
-    ("read_bytes", 13),
+    ("read_bytes", 13), ("cost", 7),
 ])
 
 CPL_DESC = Packed("cpl_desc_t", [("head_tag", 7), ("kind", 2), ("poisoned", 1), ("bypass", 1), ("stamp", 7)])
