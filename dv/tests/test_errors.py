@@ -1,3 +1,4 @@
+import itertools
 import struct
 from dataclasses import dataclass
 from typing import Callable, Optional
@@ -965,4 +966,217 @@ async def test_error_message_sent_once_while_pending(dut):
         await env.quiesce()
         codes = [tlp.message_code for tlp in messages_since(side, mark)]
         assert codes == [ERR_NONFATAL], f"side {side.name}: messages {codes} for a later error"
+    env.check()
+
+
+# BACK-TO-BACK MESSAGES
+DEVICE_STATUS_OF = {ERR_FATAL: DEVSTS_FATAL, ERR_NONFATAL: DEVSTS_NONFATAL | DEVSTS_UR, ERR_COR: DEVSTS_COR}
+COUNTER_OF = {ERR_FATAL: REG_CNT_MALFORMED, ERR_NONFATAL: REG_CNT_REFUSED, ERR_COR: REG_CNT_UNEXP_CPL}
+KIND_NAMES = {ERR_FATAL: "ERR_FATAL", ERR_NONFATAL: "ERR_NONFATAL", ERR_COR: "ERR_COR"}
+ERROR_SETTLE = 200  # cycles allowed after the last RX beat for every error of a burst to be logged
+
+
+def kind_name(code):
+    return KIND_NAMES.get(code, f"message {code:#x}")
+
+
+def send_error(env, side, code):
+    """Queue one posted TLP on RX whose error asks for the message code, in one of two forms."""
+    rng = env.rng
+    host = side.host
+    short = rng.random() < 0.5
+    if code == ERR_FATAL:
+        if short:
+            base = make_request(side, TlpType.MEM_READ, window_address(side, 0, 0x900), 1, 0xF, 0x0)
+            host.send_raw(raw_header(base, fmt=0b000, kind=0b00011))
+        else:
+            address = window_address(side, 0, 0x40 + 4 * rng.randrange(64))
+            host.send(make_request(side, TlpType.MEM_WRITE, address, 1, 0xF, 0x3, fill(env, 1)))
+    elif code == ERR_NONFATAL:
+        address = (NO_BAR_32 if short else NO_BAR_64) + 8 * rng.randrange(64)
+        dwords = 1 if short else 2
+        host.send(make_request(side, memory_kind(address, True), address, dwords, 0xF, 0xF if dwords > 1 else 0,
+                               fill(env, dwords)))
+    else:
+        tlp = TnbTlp()
+        tlp.fmt_type = TlpType.CPL if short else TlpType.CPL_DATA
+        tlp.status = CplStatus.UR if short else CplStatus.SC
+        tlp.completer_id = PcieId(0x3C, 0x02, 0)
+        tlp.requester_id = side_id(side)
+        tlp.tag = rng.randrange(0x100)
+        tlp.length = 0 if short else 2
+        tlp.byte_count = 4 if short else 8
+        tlp.lower_address = 0x10
+        tlp.data = bytearray(fill(env, tlp.length))
+        host.send(tlp)
+
+
+def sequence_problems(errors, messages):
+    """Rules that hold whatever the latency from RX to the error log, as text for each one broken.
+
+    errors holds (RX header cycle, code) in RX order and messages (TX header cycle, code) in TX order.
+    Each message answers its own error of its kind, received before the message, in the order of those
+    errors and starting with the first error of each kind. An error received once the last message of
+    its kind has started owes another message."""
+    problems = []
+    first = {}
+    for index, (_, code) in enumerate(errors):
+        first.setdefault(code, index)
+    position = 0
+    answered = set()
+    for cycle, code in messages:
+        match = next((index for index in range(position, len(errors)) if errors[index][1] == code), None)
+        if match is None:
+            problems.append(f"{kind_name(code)} in cycle {cycle} answers no error of its kind raised after the "
+                            f"errors answered by the messages before it")
+            continue
+        if code not in answered and match != first[code]:
+            problems.append(f"the first {kind_name(code)} left after messages for errors raised later than the "
+                            f"first error of its kind")
+        if errors[match][0] >= cycle:
+            problems.append(f"{kind_name(code)} in cycle {cycle} left before an error of its kind was received "
+                            f"(first candidate received in cycle {errors[match][0]})")
+        answered.add(code)
+        position = match + 1
+    for code in first:
+        starts = [cycle for cycle, kind in messages if kind == code]
+        late = [cycle for cycle, kind in errors if kind == code and (not starts or cycle >= starts[-1])]
+        if late:
+            after = f"after the last one started in cycle {starts[-1]}" if starts else "and none was sent"
+            problems.append(f"{len(late)} error(s) of kind {kind_name(code)} received from cycle {late[0]} "
+                            f"{after}, so a new message was owed")
+    return problems
+
+
+def idle_between(messages):
+    return [later - earlier - 1 for (earlier, _), (later, _) in zip(messages, messages[1:])]
+
+
+async def message_burst(env, side, codes, hold_tx=False):
+    """Raise errors of the given codes back to back on RX X; returns (errors, messages, other TX TLPs)."""
+    ctrl = side.ctrl
+    rx_mark = len(ctrl.rx_log)
+    tx_mark = len(ctrl.tx_log)
+    if hold_tx:
+        ctrl.tx_pause(0)
+        ctrl.sink.pause = True
+    for code in codes:
+        send_error(env, side, code)
+    if hold_tx:
+        await env.wait_for(lambda: ctrl.rx_idle() and len(ctrl.rx_log) - rx_mark == len(codes), 4_000,
+                           f"RX {side.name}: the burst taken")
+        await env.cycles(ERROR_SETTLE)
+        assert len(ctrl.tx_log) == tx_mark and not ctrl.tx_beats, f"TX {side.name} sent while tready was low"
+        ctrl.sink.pause = False
+    await env.quiesce()
+    received = ctrl.rx_log[rx_mark:]
+    assert len(received) == len(codes), f"RX {side.name}: {len(received)} TLPs taken for a burst of {len(codes)}"
+    errors = [(cycle, code) for (cycle, _), code in zip(received, codes)]
+    sent = ctrl.tx_log[tx_mark:]
+    messages = [(cycle, tlp) for cycle, tlp in sent if tlp.is_message()]
+    others = [tlp for _, tlp in sent if not tlp.is_message()]
+    return errors, messages, others
+
+
+@cocotb.test()
+async def test_error_messages_back_to_back_all_three_kinds(dut):
+    env = await start(dut, "back_to_back_larch", watchdog=900_000)
+    failures = []
+    for side in env.sides:
+        rng = env.rng
+        ctrl = side.ctrl
+        await clear_error_state(side)
+        await set_reporting(side, ALL_ENABLED)
+        await env.quiesce()
+        tally = {offset: 0 for offset in COUNTERS}
+        peer_mark = len(side.peer.ctrl.tx_log)
+        gaps_streamed = []
+        gaps_pending = []
+        repeats = coalesced = 0
+
+        # Phases: every order of the three kinds with TX always ready, bursts raised while TX is held,
+        # and longer bursts with repeats under TX always ready and under random backpressure
+        rounds = [("streamed", list(order), False) for order in itertools.permutations(
+            (ERR_FATAL, ERR_NONFATAL, ERR_COR))]
+        rng.shuffle(rounds)
+        for _ in range(4):
+            codes = [ERR_FATAL, ERR_NONFATAL, ERR_COR] + [rng.choice((ERR_FATAL, ERR_NONFATAL, ERR_COR))
+                                                          for _ in range(rng.randint(1, 6))]
+            rng.shuffle(codes)
+            rounds.append(("pending", codes, True))
+        for number in range(8):
+            codes = [ERR_FATAL, ERR_NONFATAL, ERR_COR] * 2 + [rng.choice((ERR_FATAL, ERR_NONFATAL, ERR_COR))
+                                                              for _ in range(rng.randint(0, 4))]
+            rng.shuffle(codes)
+            rounds.append(("repeated, TX ready" if number % 2 else "repeated, backpressure", codes, False))
+
+        for number, (phase, codes, hold_tx) in enumerate(rounds):
+            label = f"side {side.name} round {number} ({phase}, errors {[kind_name(code) for code in codes]})"
+            env.log.info("round: %s", label)
+            backpressure = phase == "repeated, backpressure"
+            ctrl.tx_pause(0.3 if backpressure else 0)
+            ctrl.rx_gaps(0.25 if backpressure else 0)
+            errors_before = len(env.scoreboard.errors)
+
+            errors, messages, others = await message_burst(env, side, codes, hold_tx)
+            seen = [(cycle, tlp.message_code) for cycle, tlp in messages]
+            problems = []
+            for _, tlp in messages:
+                problems += [f"message {text}" for text in check_message(side, tlp, tlp.message_code)]
+            if others:
+                problems.append(f"{len(others)} other TLP(s) on TX {side.name}, first {others[0].summary()}")
+            problems += sequence_problems(errors, seen)
+
+            # exact expectations where the timing leaves one answer
+            codes_seen = [code for _, code in seen]
+            if phase == "streamed":
+                if codes_seen != codes:
+                    problems.append(f"messages {[kind_name(code) for code in codes_seen]}, expected one of each "
+                                    f"in the order raised")
+                gaps_streamed.append(idle_between(seen))
+            elif phase == "pending":
+                want = list(dict.fromkeys(codes))
+                if codes_seen != want:
+                    problems.append(f"messages {[kind_name(code) for code in codes_seen]} after the burst was "
+                                    f"raised with every message pending, expected {[kind_name(c) for c in want]}")
+                gaps_pending.append(idle_between(seen))
+            else:
+                repeats += len(seen) > 3
+                coalesced += len(seen) < len(codes)
+
+            # Device Status and Signaled System Error, cleared for the next round
+            device_status, status = await read_status(side)
+            want_status = 0
+            for code in set(codes):
+                want_status |= DEVICE_STATUS_OF[code]
+            if device_status != want_status:
+                problems.append(f"Device Status {device_status:#x}, expected {want_status:#x}")
+            if not status & STATUS_SYSTEM_ERROR:
+                problems.append("Signaled System Error clear with SERR# Enable set after ERR_FATAL and ERR_NONFATAL")
+            if status & STATUS_TARGET_ABORT:
+                problems.append("Signaled Target Abort set without a Completer Abort")
+            await side.host.cfg_write(CFG_DEVICE_CONTROL, 0xF << 16, be=0x4)
+            await side.host.cfg_write(CFG_COMMAND, STATUS_TARGET_ABORT | STATUS_SYSTEM_ERROR, be=0x8)
+
+            # counters count every error, including those whose message was pending
+            for code in codes:
+                tally[COUNTER_OF[code]] += 1
+            counters = await read_counters(side)
+            for offset, value in counters.items():
+                if value != tally[offset] or value != side.state.counters[offset]:
+                    problems.append(f"counter at {offset:#x} is {value}, expected {tally[offset]} "
+                                    f"(model {side.state.counters[offset]})")
+            problems += [f"scoreboard: {text}" for text in env.scoreboard.errors[errors_before:]]
+            failures += [f"{label}: {text}" for text in problems]
+
+        if messages_since(side.peer, peer_mark):
+            failures.append(f"side {side.name}: an error message left on TX {side.peer.name}")
+        env.log.info("side %s: %d bursts sent a kind twice, %d bursts merged an error into a pending message",
+                     side.name, repeats, coalesced)
+        env.log.info("RESULT side %s error messages, idle cycles between consecutive messages on TX %s with tready "
+                     "always high: errors back to back on RX %s, per order %s; all three pending when TX opens %s",
+                     side.name, side.name, side.name, gaps_streamed, gaps_pending)
+        ctrl.tx_pause(0.3)
+        ctrl.rx_gaps(0.25)
+    assert not failures, f"{len(failures)} failure(s):\n  " + "\n  ".join(failures)
     env.check()
