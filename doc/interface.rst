@@ -153,7 +153,7 @@ While side X's ``CONT_CTRL.ALL_ONES`` is set, the grants on RX X are also limite
 - every read forwarded through a window, at its cost, from its classification until its answer has been built and the first completion of the answer has started on TX X;
 - every grant issued and not yet used, and every non-posted TLP received on it that the bridge has not yet classified, at the cost of a 4 KB read at side X's current M.
 
-A request answered by the bridge itself (refused, BAR0 or configuration) costs nothing once classified. The bridge issues a grant only if the budget, with the new grant counted, stays at or below 900. When the bridge is idle the controller therefore holds 32 unused grants with ``ALL_ONES`` clear, and with it set 11 at M = 256 and 9 at M = 128. The cost is kept while ``ALL_ONES`` is clear too, but does not limit the grants then. Grants already issued are never taken back, so after ``ALL_ONES`` is set or M is lowered the budget may stand above 900, and no grant is issued until enough reads have been answered.
+A request answered by the bridge itself (refused, BAR0 or configuration) costs nothing once classified. The bridge issues a grant only if the budget, with the new grant counted, stays at or below 900. When the bridge is idle the controller therefore holds 32 unused grants with ``ALL_ONES`` clear, and with it set 11 at M = 256 and 9 at M = 128 once the grants issued before it was set have been used. The cost is kept while ``ALL_ONES`` is clear too, but does not limit the grants then. Grants already issued are never taken back, so after ``ALL_ONES`` is set or M is lowered the budget may stand above 900, and no grant is issued until enough reads have been answered.
 
 ``o_rx_tready`` falls when the posted queue toward the far side is close to full, and for up to three cycles after a configuration write while it takes effect. It never waits on the far side for a non-posted TLP or a completion.
 

@@ -141,6 +141,8 @@ Each case in the first four tests runs twice, once with every reporting enable a
      - all 32 combinations of the four reporting enables and SERR# Enable for a fatal, a non-fatal UR, a non-fatal CA and a correctable error: the message sent or not, Device Status and Signaled System Error
    * - ``test_error_log_holds_first_until_rearmed``
      - the log keeps the first of several errors, ignores writes without bit 31 and to ``ERR_HDR``, clears ``ERR_HDR`` and re-arms on a write of bit 31, and then takes the next error. Counters count every error, keep their value when read and clear on any write
+   * - ``test_error_messages_back_to_back_all_three_kinds``
+     - errors of all three message kinds back to back in every order, in bursts with TX held and with repeats under backpressure: one message per kind while pending, in the order of the errors, with its code, routing and Requester ID, Device Status, and ``CNT_MALFORMED``, ``CNT_REFUSED`` and ``CNT_UNEXP_CPL`` counting every error. The gap between messages is printed, because the specification states no rate.
    * - ``test_error_message_sent_once_while_pending``
      - with TX held, twelve errors of three classes give exactly one message of each code, in the order of the first error of each, and an error after they have gone sends again
 
@@ -257,6 +259,26 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
      - the read target: 512-byte reads against 863 cycles of far latency, 256-byte far completions, far MRRS 512, no backpressure
    * - ``test_read_throughput_far_mrrs_256``, ``test_read_throughput_64_byte_far_completions``
      - the same with far MRRS 256 and with 64-byte far completions, measured and printed only
+
+Grant budget (``test_read_budget.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Side A runs at MPS 256, where a 4 KB read costs 80 beats, and side B at MPS 128, where it costs 96. A monitor checks every grant pulse in all-ones mode against a lower bound of the bridge's budget built from the reads the test has sent and not yet seen answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_grants_at_rest_in_both_modes``
+     - 32 grants at rest in Completer Abort mode, 11 or 9 in all-ones mode once the earlier grants are used, and 32 again when the mode is cleared
+   * - ``test_held_large_reads_stay_within_budget``
+     - 4 KB reads held by the far completer: exactly 11 or 9 accepted, one more for each read answered, and posted writes delivered both ways meanwhile
+   * - ``test_small_reads_allow_more_outstanding``
+     - 60 reads of 64 bytes all accepted, and a mix of 4 KB and 64-byte reads admitted exactly as the budget allows
+   * - ``test_switch_to_all_ones_above_budget_stops_grants``
+     - all-ones mode set with 14 large reads outstanding: no grant for over 1,000 cycles, and grants return only as reads are answered, never over the cap
 
 Tag tracker unit testbench (``test_npt.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
