@@ -1,7 +1,7 @@
 Trinidad-NTB synthesis and timing
 =================================
 
-We synthesize ``tnb_top`` at full size for ASAP7 with the stock OpenROAD flow and time it at the slow corner before any placement. The aim at this stage is to find long paths early, unit by unit, while the RTL can still change cheaply. The posted-write path is what is in ``tnb_top`` now, so reads, containment and messages are not in these figures.
+We synthesize ``tnb_top`` at full size for ASAP7 with the stock OpenROAD flow and time it at the slow corner before any placement. The aim at this stage is to find long paths early, unit by unit, while the RTL can still change cheaply. The posted and read paths are in ``tnb_top`` now, so containment and messages are not in these figures.
 
 Flow
 ----
@@ -27,8 +27,8 @@ Flow
      - ``WC``, ``WC BC``
      - synthesis maps at the slow corner, and both corners are loaded for timing
    * - ``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``
-     - ``fakeram7_256x32``, ``fakeregfile_128x64``
-     - the two macro shapes the RAM wrappers use
+     - ``fakeram7_256x32``, ``fakeram7_256x256``, ``fakeregfile_128x64``
+     - the three macro shapes the RAM wrappers use
    * - ``MACRO_PLACE_HALO``
      - 2 2
      - macros are small, so a narrow halo is enough
@@ -51,7 +51,7 @@ The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every port other than th
 Results
 -------
 
-All figures in this section were measured by ``make synth``. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
+All figures in this section were measured by ``make synth`` on the design with the read path and before the all-ones answer budget was added to ``tnb_rx_grant`` and ``tnb_npt_reads``. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
 
 .. list-table::
    :header-rows: 1
@@ -59,23 +59,23 @@ All figures in this section were measured by ``make synth``. Timing is at the sl
    * - figure
      - value
    * - cells, macros included
-     - 140,937
+     - 519,472
    * - macros
-     - 24 (8 ``fakeram7_256x32``, 16 ``fakeregfile_128x64``)
+     - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 27,355.8 µm², of which 7,154.9 µm² are macros
-   * - registers, macros included
-     - 27,745
+     - 120,112.1 µm², of which 51,735.4 µm² are macros
+   * - registers
+     - 78,602 flops
    * - worst setup slack
-     - 536.9 ps
+     - 318.3 ps
    * - failing endpoints
      - 0
    * - synthesis run time
-     - 351 s and 417 s for the flow's synthesis step in two runs (wall clock on a shared machine)
+     - 3,153 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
    * - timing run time
-     - 51 s and 59 s in the same two runs
+     - 146 s
 
-No path fails. The worst path of each unit is listed below. The start and end come from the report, and the logic on the path was read from the RTL because the combinational cells carry no names after flattening.
+No path fails, so no RTL change was needed for timing. The worst path of each unit is listed below, with the start and end from the report.
 
 .. list-table::
    :header-rows: 1
@@ -84,78 +84,78 @@ No path fails. The worst path of each unit is listed below. The start and end co
      - slack (ps)
      - cells
      - start and end
-     - logic on the path
-   * - ``u_egr_a``
-     - 536.9
-     - 19
-     - ``i_a_tx_tready`` to ``u_credit.data_sum_r[9]``
-     - beat load, decide and round-robin grant, then the 16-bit credit sum
-   * - ``u_egr_b``
-     - 620.1
-     - 17
-     - ``i_b_tx_tready`` to ``u_credit.data_sum_r[31]``
-     - same as ``u_egr_a``
-   * - ``u_xlat_a``
-     - 682.5
-     - 20
-     - ``u_rx_a.s2_dw0[29]`` to ``flop_rdata_r[32]``
-     - header format selects the address DW of a BAR0 table access, then the DW index, the table decode and the read mux of the requester-ID table and VALID bits
+   * - ``u_npt_ba``
+     - 318.3
+     - 24
+     - ``i_a_tx_tready`` to ``u_tags.tag_state_r[220]``
+   * - ``u_npt_ab``
+     - 368.5
+     - 21
+     - ``i_b_tx_tready`` to ``u_tags.expired_valid_r``
    * - ``u_ord_ab``
-     - 719.3
-     - 17
-     - ``i_b_tx_tready`` to ``o_pld_free[7]``
-     - payload pop in ``u_egr_b`` into the free-space count of the payload RAM
-   * - ``u_ord_ba``
-     - 756.0
-     - 15
-     - ``i_a_tx_tready`` to ``o_pld_free[7]``
-     - same as ``u_ord_ab``
-   * - ``u_xlat_b``
-     - 793.8
+     - 433.4
+     - 21
+     - ``i_b_tx_tready`` to ``o_p_hdr_free[0]``
+   * - ``u_egr_a``
+     - 461.4
      - 20
-     - ``u_rx_b.s2_dw0[29]`` to ``flop_rdata_r[32]``
-     - same as ``u_xlat_a``
+     - ``i_a_tx_tready`` to ``u_credit.data_sum_r[47]``
+   * - ``u_ord_ba``
+     - 480.1
+     - 24
+     - an unnamed register to ``o_p_hdr_free[0]``
+   * - ``u_egr_b``
+     - 497.6
+     - 22
+     - an unnamed register to ``u_credit.data_left_r[12]``
    * - ``u_cfg_b``
-     - 827.1
-     - 18
-     - ``u_rx_b.pipe_first_r[2]`` to ``u_regs.counter_r[1][28]``
-     - error report from the RX pipeline into the saturating increment of an error counter
+     - 515.3
+     - 20
+     - ``u_rx_b.pipe_valid_r[2]`` to ``u_regs.counter_r[3][0]``
    * - ``u_cfg_a``
-     - 832.2
-     - 18
-     - ``length_r[4]`` to ``u_cplq.u_cpl_fifo.entry_r[0][83]``
-     - completion byte count (length less the byte-enable skips) into the byte count field of a completion FIFO entry
-   * - ``u_rx_a``
-     - 837.8
-     - 18
-     - ``s1_dw0[31]`` to ``s2_abort_r``
-     - header decode and checks of ``tnb_rx_decode`` into the abort flag
+     - 521.2
+     - 21
+     - ``u_rx_a.pipe_valid_r[2]`` to ``u_regs.counter_r[3][10]``
+   * - ``u_xlat_b``
+     - 679.2
+     - 23
+     - ``u_rx_b.s2_dw0[31]`` to ``flop_rdata_r[32]``
+   * - ``u_xlat_a``
+     - 751.2
+     - 22
+     - ``u_rx_a.s2_dw0[31]`` to ``flop_rdata_r[0]``
    * - ``u_rx_b``
-     - 859.8
-     - 18
-     - ``s1_dw0[29]`` to ``s2_abort_r``
-     - same as ``u_rx_a``
+     - 781.7
+     - 20
+     - ``s1_dw0[31]`` to ``s2_op_r[0]``
+   * - ``u_rx_a``
+     - 815.4
+     - 19
+     - ``s1_dw0[31]`` to ``s2_op_r[0]``
+   * - top-level registers
+     - 1,035.8
+     - 16
+     - ``u_npt_ab.u_emit.u_data.seq_slot_r[0]`` to an unnamed register
    * - outputs
-     - 1,254.0
+     - 1,255.5
      - 1
-     - ``u_egr_a.o_tx_tvalid`` to ``o_a_tx_tvalid``
-     - the reset gate on the handshake output
+     - ``u_egr_b.o_tx_tvalid`` to ``o_b_tx_tvalid``
 
-Note that the credit sum in ``tnb_egr_credit`` is written so that the grant only selects between two prepared sums. The cell chain of the ``u_egr_a`` path has the adder carry cells after the grant logic, which suggests that synthesis shared the two adders behind an operand mux. It meets timing now, and it is the first path to watch after placement.
+The three worst units share one start, the TX ready input. In the egress it decides the next TLP and the grant, and the grant of the read-piece source goes on in the same cycle into the issue of the tag tracker and the pop of the NP queue, and from there into ord's free count. These are the first paths to watch after placement.
 
 Caveats
 -------
 
 - There are no wire parasitics before placement. The deepest paths have about 20 cells, and wire delay on the 512-bit buses will take part of the margin.
-- 26 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives (all are in ``u_egr_a``, ``u_egr_b``, ``u_cfg_a`` and ``u_cfg_b``) and lists them.
-- With the reset cut, one endpoint is unconstrained (``u_egr_a.u_credit.data_ok_r[2]``), because its D input depends on the reset only. With the cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The worst reset path then has 785.8 ps of slack, to ``o_a_tx_tvalid``.
+- 96 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
+- With the reset cut, one endpoint is unconstrained (``u_egr_b.u_credit.data_ok_r[1]``), because its D input depends on the reset only. With the cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The worst reset path then has 736.3 ps of slack, to ``o_a_np_grant``.
 - The fast-corner libraries of the platform differ from the slow ones on the XOR and half-adder arcs, and the single-corner macro libraries are read only once for both corners. Both give warnings when the corners are loaded. Only the slow corner is used here.
 - Hold, the fast corner, power and the gate-level simulation of the netlist were not run.
 
 Layout
 ------
 
-``make pnr`` runs the flow from floorplan to the finish stage. It has not been run yet. The full design has 140,937 cells, which is far more than lays out within the memory of the project's machines. Layout therefore runs unit by unit on ``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_cfg`` and ``tnb_egr`` with their default parameters (``PNR_DESIGNS`` selects them). Each unit gets the same SDC, so its ports get the same 20 % budget. After floorplan the target appends an ``unset_path_exceptions`` for ``i_rst_n`` to the floorplan SDC, which every later stage reads.
+``make pnr`` runs the flow from floorplan to the finish stage. It has not been run yet. The full design has 519,472 cells, which is far more than lays out within the memory of the project's machines. Layout therefore runs unit by unit on ``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg`` and ``tnb_egr`` with their default parameters (``PNR_DESIGNS`` selects them). Each unit gets the same SDC, so its ports get the same 20 % budget. After floorplan the target appends an ``unset_path_exceptions`` for ``i_rst_n`` to the floorplan SDC, which every later stage reads.
 
 Running
 -------

@@ -257,6 +257,8 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
      - tag model finding 2 at the top level
    * - ``test_read_throughput_far_latency_1_5_us``
      - the read target: 512-byte reads against 863 cycles of far latency, 256-byte far completions, far MRRS 512, no backpressure
+   * - ``test_read_throughput_both_directions_at_once``
+     - the same reads from both hosts at once, checked against the target in each direction
    * - ``test_read_throughput_far_mrrs_256``, ``test_read_throughput_64_byte_far_completions``
      - the same with far MRRS 256 and with 64-byte far completions, measured and printed only
 
@@ -338,7 +340,7 @@ Targets
      - ``make test MODULE=test_perf``, ``test_posted_latency_unloaded_every_size``
    * - 512-byte reads against 1.5 us of far latency
      - at least 85 % of the posted figure
-     - ``make test MODULE=test_read_perf``, ``test_read_throughput_far_latency_1_5_us``
+     - ``make test MODULE=test_read_perf``, ``test_read_throughput_both_directions_at_once`` and ``test_read_throughput_far_latency_1_5_us``
    * - every outstanding request completed after a link-down
      - within 1,000 cycles
      - not measured, because containment is not built in this release

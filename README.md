@@ -1,22 +1,29 @@
 # Trinidad-NTB
 
-Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on each side, written in SystemVerilog. Each side looks to its host like an ordinary Type 0 endpoint with a register BAR and two translated 64-bit windows, and posted writes cross from one host's window into the other host's memory. The block sits between two PCIe controllers' transaction layers, with 512-bit TLP streams and one 575 MHz clock.
+Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on each side, written in SystemVerilog. Each side looks to its host like an ordinary Type 0 endpoint with a register BAR and two translated 64-bit windows, and memory writes and reads cross from one host's window into the other host's memory. The block sits between two PCIe controllers' transaction layers, with 512-bit TLP streams and one 575 MHz clock.
 
 ```
-             +------------------------------------------------------+
-   RX A ---> | tnb_rx A ---> tnb_ord AB -----------------> tnb_egr B | ---> TX B
-             |   |  ^                                         ^      |
-             |   v  |                                         |      |
-             | tnb_xlat A               tnb_cfg B ------------+      |
-             |   |                                                   |
-             |   +---------> tnb_cfg A -----------------> tnb_egr A  | ---> TX A
-             +------------------------------------------------------+
-      (side B is the mirror image: rx B, xlat B, ord BA, egr A, cfg B)
+             +-----------------------------------------------------------+
+   RX A ---> | tnb_rx A --P, NP--> tnb_ord AB --------------> tnb_egr B  | ---> TX B
+             |   |  |                 ^ Cpl queue          pieces |      |
+             |   v  |                 |                           v      |
+             | tnb_xlat A             +------ tnb_npt BA     tnb_npt AB  |
+             |      |  completions for B's reads ^     tags, buffer |    |
+             |      +----------------------------+      answers     v    |
+             |   tnb_cfg A  ----local completions, messages--> tnb_egr A | ---> TX A
+             +-----------------------------------------------------------+
+   (side B is the mirror image: rx B, xlat B, ord BA, npt BA and AB, egr A, cfg B)
 ```
 
 ## What works in this release
 
 - Posted memory writes through both windows in both directions at once, store-and-forward, in order per direction.
+- Memory reads through both windows of up to 4 KB, split into pieces at the far side's Max_Read_Request_Size (128, 256 or 512 bytes), with 128 proxy tags and a 64 KB completion buffer per direction (32 tags when the far side's Extended Tag is off).
+- Far completions checked by tag, requester ID, lower address, byte count and length, reassembled on address-aligned lines, and answered to the requester once the whole read has arrived, split at the near side's Max_Payload_Size with recomputed byte count and lower address and the original requester ID, tag and attributes. Poison marks every answer of the read, and a far UR or CA ends the read with one completion.
+- Unexpected completions dropped, logged and counted.
+- Per-piece completion timeout from a 16-slot timer wheel, programmable from 1 us to 50 ms, answered with Completer Abort or all-ones data by register, with quarantine of the timed-out tag.
+- Ordering of reads and completions against posted writes by arrival stamps taken at RX, with Relaxed Ordering completions passing, and posted writes passing reads and completions that wait.
+- A non-posted grant that reserves a queue entry and a local completion entry, and in all-ones mode keeps the cost of answering every accepted read at or below 900 beats.
 - Translation by segment: 256 segments per window, 1 MB segments in window 0 and 64 GB in window 1 (build parameters), address bits substituted with no adder, 3 DW or 4 DW headers chosen by the translated address.
 - Requester-ID admission table of 32 entries per side.
 - Writes split in two when the far side's Max_Payload_Size is 128 bytes.
@@ -29,8 +36,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 
 ## Not built yet
 
-- Reads through the windows (proxy tags, completion buffer, completion timeout). A non-posted request to a window is answered with Unsupported Request.
-- Containment: the link-state inputs are not acted on, and the containment registers read as zero.
+- Containment: the link-state inputs are not acted on, and the containment registers read as zero except `CPL_TIMEOUT` and `CONT_CTRL.ALL_ONES`.
 - Doorbells, scratchpads and MSI-X: their registers read as zero.
 - The software register header.
 
@@ -40,10 +46,11 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 |---|---|---|
 | one 256-byte posted write every 5 cycles in each direction at once, 10,000 writes | 5.000 cycles per write in each direction (49,995 cycles from first to last header, 29.4 GB/s) | `make test`, test_perf.test_posted_throughput_both_directions |
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
+| 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 
-| synthesis of the posted-path design on ASAP7 at 575 MHz, slow corner, before placement | 140,937 cells with 24 macros, 27,356 µm², worst setup slack +536.9 ps, no failing endpoint | `make synth` |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement, design with the read path and before the answer budget | 519,472 cells with 42 macros, 120,112 µm², worst setup slack +318.3 ps, no failing endpoint | `make synth` |
 
-Figures are counted in clock cycles by the testbench. The read-throughput and containment targets wait for the read path and containment.
+Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets. The containment target waits for containment.
 
 ## Running
 
@@ -63,7 +70,7 @@ make -k lint elab mutants test
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail (at most two rows waived as equivalent, each with its reason) |
 | `make model` | the Murphi models of the ordering and tag protocols (rumur, outside CI) |
 | `make synth` | synthesis of the full design for ASAP7 with the OpenROAD flow and slang, and setup timing at the slow corner by unit (outside CI) |
-| `make pnr` | layout unit by unit (`tnb_rx`, `tnb_xlat`, `tnb_ord`, `tnb_cfg`, `tnb_egr`), because the full design is past the size that routes here (outside CI, not run yet) |
+| `make pnr` | layout unit by unit (`tnb_rx`, `tnb_xlat`, `tnb_ord`, `tnb_npt`, `tnb_cfg`, `tnb_egr`), because the full design is past the size that routes here (outside CI, not run yet) |
 
 ## Layout
 
@@ -78,10 +85,12 @@ make -k lint elab mutants test
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known, and is empty in this release.
 
-- Reads through the windows are not built, so the read-throughput target (512-byte reads at 85 % of the posted figure) is not measured. Window reads get Unsupported Request.
-- Containment is not built, so the link-state inputs are ignored, the 1,000-cycle containment bound is not measured and a partner that resets or stops returning credits is not contained.
+- Containment is not built, so the link-state inputs are ignored, the 1,000-cycle containment bound is not measured and a partner that resets or stops returning credits is not contained. TLPs already taken into the egress stages are not yet part of any flush.
 - Doorbells, scratchpads, MSI-X and the software register header are not built.
-- Timing at 575 MHz is shown only before placement (worst setup slack +536.9 ps at the slow corner, `make synth`), with no wire parasitics, no hold and no fast corner. Layout has not been run.
-- The coverage, formal and full mutation targets wait until every unit runs at the top level. The mutant rows drawn so far cover rx, xlat, ord, egr and cfg.
-- Error messages leave at most one every four cycles, because a message kind is freed only when its header starts on TX. No target covers message rate.
-- TLPs already taken into the egress stages are not yet part of any flush. Containment must drop them with the queues.
+- `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take about an hour of simulation. It runs when named with `TESTCASE`. The timeout at 1, 7 and 10 us runs in every `make test`.
+- Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
+- A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
+- After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
+- The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Containment will have to hand back the cost of reads it answers or drops.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner. `i_tx_tready` reaches the egress decision and from there the tag tracker and ord in the same cycle, which is among the worst paths. Layout has not been run.
+- The coverage and formal targets wait until every unit runs at the top level. 25 of the 30 mutant rows are drawn (rx, xlat, ord, npt, egr, cfg), and the rows of containment and the message unit wait for those units.
