@@ -302,3 +302,131 @@ Other units
      - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
    * - cfg
      - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first.
+
+Containment
+-----------
+
+``tnb_cont`` is one unit for the whole bridge. It registers the link-state inputs, turns edges into events, keeps the armed or contained state, the event record and ``CONT_DROPPED``, and tells every other unit what happened with a few level and pulse signals. Every unit handles its own part of the flush, and reports when it holds nothing left from before the event, so the flush needs no central sequencer.
+
+.. code-block:: text
+
+   link state, Initiate FLR, stall --> tnb_cont --> func_reset, link_reset (per side)
+                                          |     --> event, fail[1:0], fail_link[1:0], epoch, contained
+   drops, first header, idle --------->   |     --> event interrupt (per side), us_tick
+                                          +-----> CONT_STATUS, CONT_CAUSE, CONT_HDR, CONT_DROPPED to both cfg
+
+Signals of tnb_cont
+~~~~~~~~~~~~~~~~~~~
+
+All outputs are registered. ``x`` stands for ``a`` or ``b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``o_x_func_reset``
+     - 1
+     - side X in function reset (link down, hot reset, FLR indication, or 16 cycles after an Initiate FLR or egress stall). Level.
+   * - ``o_x_link_reset``
+     - 1
+     - side X's link is down or in hot reset. Level. Its TX stops at once and its RX beat state is cleared.
+   * - ``o_event``, ``o_fail``, ``o_fail_link``
+     - 1, 2, 2
+     - one-cycle pulse of an event, the sides that failed in it (bit 0 side A), and per failed side whether it was a link down or hot reset (tags freed at once) rather than an FLR, Initiate FLR or stall (tags held)
+   * - ``o_epoch``
+     - 1
+     - pulse when the epoch advances (every event and the re-arm)
+   * - ``o_contained``
+     - 1
+     - level, the bridge is contained
+   * - ``o_x_irq``
+     - 1
+     - pulse to msg X to raise ``EVENT_VECTOR`` (side X live, side Y failed)
+   * - ``o_us_tick``
+     - 1
+     - one pulse every 575 cycles, for the egress stall timers
+   * - ``o_status``, ``o_cause``, ``o_hdr``, ``o_dropped``
+     - 32, 32, ``tlp_hdr_t``, 32
+     - bridge-wide register images for both cfg units
+   * - ``i_x_init_flr``
+     - 1
+     - from cfg X, pulse once the completion of the configuration write that set Initiate FLR has started on TX X
+   * - ``i_x_stall``
+     - 1
+     - from egr X, pulse when a TLP has waited past ``STALL_TIMEOUT`` with the link up
+   * - ``i_x_arm``, ``i_x_cause_clear``, ``i_x_dropped_clear``
+     - 1 each
+     - from cfg X, register writes (``CONT_CTRL.ARM``, 1 to ``CONT_CAUSE`` bit 31, any write to ``CONT_DROPPED``)
+   * - ``i_x_drop_rx``, ``i_x_drop_egr``
+     - 1 each
+     - a posted write dropped because of containment, at rx X ingress or by egr X, at most one per source per cycle
+   * - ``i_x_hdr_valid``, ``i_x_hdr``
+     - 1, ``tlp_hdr_t``
+     - from rx X, a TLP dropped or answered at ingress because of containment, with its header as received. The first one after the record was cleared is kept.
+   * - ``i_idle``
+     - 1
+     - AND of every unit's ``o_idle``, built in ``tnb_top``
+
+Events are taken from the inputs registered once, so an event pulse comes two cycles after the input edge. ``tnb_top`` also gates ``o_rx_tready``, ``o_np_grant`` and ``o_tx_tvalid`` of a side with its raw link-state inputs (like the global reset), so no transfer is taken in the cycles before the units see the function reset.
+
+The flush has finished once ``i_idle`` has been high for two cycles after the last event. Re-arm is registered and pulses ``o_epoch``.
+
+Containment in the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the table X is the unit's own side (for rx, cfg, egr and msg) or the source side of its direction XY (for ord and npt). "Own side failed" means the event's ``fail`` bit of that side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - unit
+     - what it does
+   * - rx X
+     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in the pipeline.
+   * - xlat X
+     - ``i_func_reset`` clears the segment VALID bits and the requester-ID table (already built).
+   * - ord XY
+     - On ``event`` every P entry in the header FIFO is marked ``drop`` (a drop-until pointer). NP entries are marked ``drop`` if X failed and ``answer_only`` if only Y failed, except the head while ``i_np_head_issued`` says a piece of it has been issued (the tag tracker answers that read and the egress pops it on ``np_abandon``). ord pops dropped NP entries itself, one per cycle, with ``np_release``. ``answer_only`` heads go to npt XY on ``o_ans_valid``, ``o_ans_desc`` (``np_desc_t``), ``i_ans_pop``, never to the egress, and need no eligibility. Every Cpl entry becomes eligible. ``o_idle``: P, NP and Cpl queues empty.
+   * - npt XY
+     - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not started gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
+   * - egr Y
+     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped, ``cpl_dropped`` pulsed to cfg Y per local completion), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. ``o_cpl_started`` pulses when a local completion's header is taken. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
+   * - cfg X
+     - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X.
+   * - msg X
+     - Doorbells, scratchpads, MSI-X table and PBA, markers from egr X, the MSI-X writes toward TX X as a sixth egress source, and ``irq`` from cont.
+
+Messages
+--------
+
+``tnb_msg`` of side Y holds ``DB_STATUS``, ``DB_MASK``, ``EVENT_VECTOR``, 16 scratchpads, the 32-entry MSI-X table and the PBA in flops. cfg Y decodes BAR0 and passes accesses in the message block (0x200 to 0x2FF) and the MSI-X region (0x3000 to 0x3FFF) on a register port. Reads are combinational from the flops so that cfg can use them in the cycle of the access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``reg_write_en``, ``reg_dw``, ``reg_wdata``
+     - 2, 12, 64
+     - from cfg, a BAR0 write of one or two DWs whose first DW is at ``reg_dw``, write enable per DW (all four byte enables set)
+   * - ``reg_read_dw``, ``reg_rdata``
+     - 12, 64
+     - read of two DWs starting at ``reg_read_dw``, combinational
+   * - ``marker_valid``, ``marker_dw``, ``marker_dw_en``, ``marker_data``
+     - 1, 12, 2, 64
+     - from egr Y, a peer write reaching the head, with the BAR0 DW offset of its first DW and the DWs with all byte enables set. msg applies only its peer DWs.
+   * - ``msix_valid``, ``msix_tlp``, ``msix_pop``, ``msix_started``
+     - 1, ``loc_tlp_t``, 1, 1
+     - show-ahead MSI-X write for the egress, built from the table when it is shown
+   * - ``irq``
+     - 1
+     - from cont, raise ``EVENT_VECTOR``
+   * - ``event``, ``fail``
+     - 1, 1
+     - the own side failed: drop the MSI-X writes waiting to be sent
+
+A marker is a P queue entry with ``p_desc_t.marker`` set, Length 1 or 2, one payload beat with the written DWs in lanes 0 and 1, and the BAR0 DW offset in address bits 13:2. It is numbered and retired like any posted write, and is dropped and counted by containment like one.

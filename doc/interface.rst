@@ -341,8 +341,6 @@ BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if
 
 Bits not listed in a BAR0 register read as zero and ignore writes. Each side has its own BAR0. The containment block is bridge-wide and has the same content in both, except where a field is marked per side.
 
-In this release the message block, the MSI-X table and PBA, and the containment block except ``CPL_TIMEOUT`` and the ``ALL_ONES`` bit of ``CONT_CTRL`` are not built. Their offsets read as zero and ignore writes.
-
 General block
 ~~~~~~~~~~~~~
 
@@ -445,11 +443,11 @@ Containment block
    * - 0x108
      - ``CONT_CAUSE``
      - RW1C
-     - bit 31 valid, bit 8 failed side (0 A, 1 B), bits 2:0 event (1 link down, 2 hot reset, 3 FLR indication, 4 Initiate FLR, 5 egress stall)
+     - bit 31 valid, bit 30 ``CONT_HDR`` holds a header, bit 8 failed side (0 A, 1 B), bits 2:0 event code (see Containment). Writing 1 to bit 31 clears the record.
    * - 0x110 to 0x11C
      - ``CONT_HDR0`` to ``CONT_HDR3``
      - RO
-     - the first TLP dropped or answered because of the event
+     - header of the first TLP dropped or answered at ingress because of containment, held while ``CONT_CAUSE`` bit 30 is set
    * - 0x120
      - ``CONT_DROPPED``
      - WC
@@ -461,7 +459,7 @@ Containment block
    * - 0x144
      - ``STALL_TIMEOUT``
      - RW, per side
-     - bits 15:0 time in microseconds after which a posted or non-posted TLP blocked at this side's egress is a containment event, 0 disables, reset 0
+     - bits 15:0 time in microseconds after which a TLP blocked at this side's egress is a containment event, 0 disables, reset 0
 
 Message block
 ~~~~~~~~~~~~~
@@ -549,7 +547,22 @@ While ENABLE is set, a window request whose Requester ID matches no valid entry 
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
 
-The table at 0x3000 has 32 entries of 16 bytes: Message Address low (DW 0, bits 1:0 read 0), Message Address high (DW 1), Message Data (DW 2) and Vector Control (DW 3, bit 0 Mask, reset 1). The PBA at 0x3800 is one read-only DW. Doorbell *n* raises vector *n*.
+The table at 0x3000 has 32 entries of 16 bytes: Message Address low (DW 0, bits 1:0 read 0), Message Address high (DW 1), Message Data (DW 2) and Vector Control (DW 3, bit 0 Mask, reset 1). Address and data reset to 0. The PBA at 0x3800 is one read-only DW, and 0x3804 reads 0. Doorbell *n* raises vector *n*.
+
+Doorbells, scratchpads and MSI-X
+--------------------------------
+
+Host X rings doorbell *n* of side Y by writing 1 to bit *n* of ``PEER_DB_SET`` in side X's BAR0, and writes scratchpad *n* of side Y through ``PEER_SPADn``. Such a write is a peer write. It takes its place among the posted writes from side X toward side Y, and is applied on side Y when it reaches the head of that queue, after every earlier posted write from side X has started on TX Y. A peer write is never forwarded on a TX and uses no credit. A BAR0 write of one or two DWs is a peer write if any of its DWs is a peer register, and then only its peer DWs are applied, so a two-DW write that also covers a local register leaves that register unchanged. A peer write is counted as a posted write for ordering and for containment.
+
+Applying ``PEER_DB_SET`` sets the given bits of side Y's ``DB_STATUS``. For each bit *n* that goes from 0 to 1 with ``DB_MASK`` bit *n* clear, vector *n* is raised. A bit already set raises nothing. Host Y clears bits by writing 1 to them in ``DB_STATUS``, and a bit set and cleared in one cycle stays set. ``DB_MASK`` only stops the interrupt, so a masked bit is still set in ``DB_STATUS`` and raises nothing when it is unmasked later.
+
+A raised vector *n* is sent if MSI-X Enable is set, Function Mask is clear and the Mask bit of entry *n* is clear. Otherwise PBA bit *n* is set. Whenever a PBA bit is set and its vector may be sent, the bit is cleared and the vector is sent. A vector raised again while it is waiting to be sent or pending in the PBA is sent once.
+
+An MSI-X write is a memory write of one DW leaving on TX Y with the entry's address and data as they are when its header is built, a 3 DW header if the address is below 4 GB and a 4 DW header otherwise, side Y's ID as Requester ID, Tag 0, TC 0, attributes 0, First DW BE 0xF and Last DW BE 0. A vector raised by a peer write is sent after every posted write that was received on RX X before that peer write has started on TX Y. MSI-X writes are not ordered against completions or error messages, and vectors raised together leave lowest first. They use posted credit like any write.
+
+The containment event raises ``EVENT_VECTOR`` on the live side, by the same rules.
+
+A function reset of side Y clears its doorbells, masks, scratchpads, MSI-X table, PBA and the vectors waiting to be sent.
 
 Errors
 ------
@@ -681,32 +694,77 @@ Every completion that side X sends for its own configuration space or BAR0 carri
 Reset
 -----
 
-``i_rst_n`` resets the whole block. While it is low, ``o_rx_tready``, ``o_tx_tvalid`` and ``o_np_grant`` are low on both sides. Every register returns to its reset value, the queues are emptied, the consumed credit counters are cleared, the segment VALID bits and the requester-ID table are cleared and the error logs and counters are cleared. Segment base bits are not reset. A TLP presented on RX in the first cycle after the reset is released is taken (possibly after some cycles of low ready) and handled like any other.
+``i_rst_n`` resets the whole block. While it is low, ``o_rx_tready``, ``o_tx_tvalid`` and ``o_np_grant`` are low on both sides. Every register returns to its reset value, the queues are emptied, the consumed credit counters are cleared, the segment VALID bits and the requester-ID table are cleared and the error logs and counters are cleared. Segment base bits are not reset. The bridge leaves the global reset armed (not contained). A TLP presented on RX in the first cycle after the reset is released is taken (possibly after some cycles of low ready) and handled like any other.
 
-A function reset of one side (its hot reset, an FLR indication or Initiate Function Level Reset, or its link going down) resets that side's configuration space, BAR0 registers, segment VALID bits, requester-ID table and MSI-X state, and holds its RX ready low until the reset ends. The bridge-wide containment block is not reset by it. The containment behaviour that goes with it is not part of this release, and the link-state inputs are not acted on yet.
+Side X is in function reset while ``i_link_up`` is low, while ``i_hot_reset`` or ``i_flr`` is high, and for 16 cycles after an Initiate Function Level Reset or an egress stall of side X starts it. A function reset resets side X's configuration space, BAR0 registers (the general block, ``CONT_CTRL``, ``CPL_TIMEOUT``, ``STALL_TIMEOUT``, the message block, the MSI-X table and PBA), segment VALID bits and requester-ID table, and holds ``o_rx_tready`` low and ``o_np_grant`` quiet until it ends. The bridge-wide part of the containment block (``CONT_STATUS``, ``CONT_CAUSE``, ``CONT_HDR``, ``CONT_DROPPED``) is not reset by it. The controller forgets the grants it has not used when a function reset of its side begins, and the bridge issues them again after it ends, so the controller must not send a non-posted TLP on a grant received before the reset. A TLP presented on RX X in the first cycle after the function reset ends is handled like any other.
+
+The function reset of a side that never had its link up since the global reset is not a containment event, so a side may come up after the other and traffic toward it waits in the queues.
 
 Containment
 -----------
 
-Containment is not part of this release. Its rules are fixed here so that the parts built now do not conflict with them.
+Containment keeps one host from ever hanging on, or being written by, a partner that failed. The bridge is either armed, when traffic crosses normally, or contained, when no window traffic crosses in either direction.
 
-Containment events are a link down, a hot reset or an FLR of either side (the FLR indication or Initiate Function Level Reset), and an egress stall: a posted or non-posted TLP blocked at a side's egress by credit or TX ready for longer than that side's ``STALL_TIMEOUT``. An egress stall is handled like an FLR of the stalled side. On an event:
+Events
+~~~~~~
 
-- Posted writes not yet started in either direction are dropped and counted in ``CONT_DROPPED``. No write accepted before the event is delivered after re-arm.
-- Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are removed without a response of their own.
-- Every read of the live side whose first completion toward its host has not started gets one synthesized response, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose completion has started finishes with its real data.
-- Completions, local completions and messages queued toward the failed side that have not started are dropped and their tags freed. On an FLR the completion of the configuration write that set Initiate Function Level Reset is sent first.
-- On a link down or hot reset the failed side's controller abandons any TLP in flight, and the RX beat state is cleared. On an FLR the link stays up, so the remaining beats of a TLP interrupted on RX are discarded through ``tlast`` before a new header is parsed.
-- Tags of the live side's reads are freed at once on a link down or hot reset. On an FLR or egress stall they stay reserved until their completion arrives (and is dropped) or their timeout expires.
-- In all-ones mode the non-posted grant keeps to the answer budget of Flow control and the non-posted grant. Every outstanding request is then answered within 1,000 cycles of the event in both modes.
-- Traffic is re-armed only after an arm write from each side, the failed side out of reset with its link up, and the flush finished.
+An event of side X is one of these, with its code in ``CONT_CAUSE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - event
+     - tags of the live side's reads
+   * - 1
+     - ``i_link_up`` of side X falls
+     - freed at once
+   * - 2
+     - ``i_hot_reset`` of side X rises
+     - freed at once
+   * - 3
+     - ``i_flr`` of side X rises
+     - held until completion or timeout
+   * - 4
+     - Initiate Function Level Reset written to 1 on side X, once the completion of that configuration write has started on TX X
+     - held until completion or timeout
+   * - 5
+     - egress stall of side X: a TLP that waits at side X's egress for credit or for ``i_tx_tready`` for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more) while ``i_link_up`` is high, counted from the cycle it became the oldest waiting TLP
+     - held until completion or timeout
+
+Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
+
+On every event:
+
+- The bridge becomes contained, and ``CONT_STATUS`` bits 2 and 3 (armed) are cleared.
+- Every posted write in either direction whose header has not started on its TX is dropped and counted in ``CONT_DROPPED``. This includes doorbell and scratchpad writes toward the peer. A write split in two for a far Max_Payload_Size of 128 whose first part has started sends its second part if its destination is live and is dropped and counted if its destination failed.
+- Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
+- Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
+- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
+- On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
+- TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response.
+- Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides.
+- The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
+
+The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.
+
+Re-arm
+~~~~~~
+
+While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
+
+Tags held after an FLR or an egress stall stay held across re-arm until their completion arrives (and is dropped) or their timeout and quarantine end.
+
+Bound
+~~~~~
+
+Every outstanding read of the live side is answered within 1,000 cycles of the event, provided the live side's TX is ready and has completion credit. In Completer Abort mode every answer is one beat. In all-ones mode the answer budget of Flow control and the non-posted grant keeps the beats owed at or below 900.
 
 The protocol models (Protocol models, Decisions and Findings) fixed these further rules:
 
 - On a link down or hot reset of a side, completions still in that side's receive pipeline are discarded without a log, because the tags they answer are freed at once.
 - The containment epoch advances at the event and again at re-arm, and every TLP is judged by the epoch stamped when its header was captured.
 - A split write whose first part has started sends its second part if its destination is live, and is dropped and counted if its destination failed. Re-arm waits for it.
-- The flush has finished (``CONT_STATUS`` bit 1) when no TLP of an older epoch is left in the receive pipelines or the queues and no synthesized response is still owed.
 
 Ordering
 --------
@@ -742,3 +800,11 @@ Where two operations meet on one resource, the outcome is:
      - free, an answer may pass an earlier read's answer
    * - a completion timeout and the last completion of the same piece in one cycle
      - the completion wins only if its check comes first, and the read gets exactly one answer either way
+   * - an event and the last completion of a read in one cycle
+     - the read gets the synthesized response, because its first completion has not started
+   * - an event and the header of a TLP taken by TX in one cycle
+     - the TLP has started and is sent whole, unless the event is a link down or hot reset of that TX's side
+   * - an arm write and an event in one cycle
+     - the event is handled and the arm write is lost
+   * - a peer write and an event in one cycle
+     - the peer write is applied if it had reached the head of its queue before that cycle, otherwise it is dropped and counted

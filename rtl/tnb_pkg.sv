@@ -35,6 +35,12 @@ package tnb_pkg;
   localparam logic [BAR0_DW_W-1:0] BAR0_SEG0_DW = 12'h400;  // 0x1000
   localparam logic [BAR0_DW_W-1:0] BAR0_SEG1_DW = 12'h600;  // 0x1800
   localparam logic [BAR0_DW_W-1:0] BAR0_RID_DW = 12'h800;  // 0x2000
+  localparam logic [BAR0_DW_W-1:0] BAR0_CONT_DW = 12'h040;  // 0x0100
+  localparam logic [BAR0_DW_W-1:0] BAR0_MSG_DW = 12'h080;  // 0x0200
+  localparam logic [BAR0_DW_W-1:0] BAR0_PEER_DB_DW = 12'h084;  // 0x0210
+  localparam logic [BAR0_DW_W-1:0] BAR0_PEER_SPAD_DW = 12'h0A0;  // 0x0280
+  localparam logic [BAR0_DW_W-1:0] BAR0_MSIX_DW = 12'hC00;  // 0x3000
+  localparam logic [BAR0_DW_W-1:0] BAR0_PBA_DW = 12'hE00;  // 0x3800
 
   // QUEUE SIZES
   localparam int P_HDR_DEPTH = 32;
@@ -61,6 +67,26 @@ package tnb_pkg;
   localparam int ARRIVAL_W = 7;  // posted arrival numbers, at most 63 unretired
   localparam int COST_W = 7;  // TX beats of one read's answer, at most 96
   localparam int COST_LIMIT = 900;  // answer beats held in all-ones mode
+
+  // CONTAINMENT
+  localparam int US_CYCLES = 575;  // clock cycles per microsecond
+  localparam int FUNC_RESET_CYCLES = 16;  // function reset of Initiate FLR or stall
+  localparam int STALL_US_W = 16;
+
+  typedef enum logic [2:0] {
+    EVENT_NONE       = 3'd0,
+    EVENT_LINK_DOWN  = 3'd1,
+    EVENT_HOT_RESET  = 3'd2,
+    EVENT_FLR        = 3'd3,
+    EVENT_INIT_FLR   = 3'd4,
+    EVENT_STALL      = 3'd5
+  } event_e;
+
+  // MESSAGES
+  localparam int DOORBELLS = 32;
+  localparam int SCRATCHPADS = 16;
+  localparam int VECTORS = 32;
+  localparam int VECTOR_W = 5;
 
   // SIDES
   localparam logic SIDE_A = 1'b0;
@@ -199,6 +225,8 @@ package tnb_pkg;
 
   // Posted write for the P queue, after translation
   typedef struct packed {
+    logic                drop;      // flushed by containment, set by ord on its output
+    logic                marker;    // peer write, BAR0 DW offset in address bits 13:2
     logic [63:2]         address;
     logic [LENGTH_W-1:0] length;    // DWs, 1..64
     logic [3:0]          first_be;
@@ -213,6 +241,7 @@ package tnb_pkg;
 
   // Read for the NP queue, after translation
   typedef struct packed {
+    logic                 answer_only;   // answered with the synthesized response, never issued
     logic [63:2]          address;       // translated
     logic [LENGTH_W-1:0]  length;        // DWs, 0 means 1024
     logic [3:0]           first_be;
@@ -281,6 +310,8 @@ package tnb_pkg;
     logic                 ro_enable;
     logic                 ns_enable;
     logic [15:0]          id;             // {bus, device, function 0}
+    logic                 msix_enable;
+    logic                 msix_mask;      // Function Mask
   } cfg_state_t;
 
   // HEADER FIELD HELPERS
