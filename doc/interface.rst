@@ -729,7 +729,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - Initiate Function Level Reset written to 1 on side X, once the completion of that configuration write has started on TX X
      - held until completion or timeout
    * - 5
-     - egress stall of side X: a TLP that waits at side X's egress for credit or for ``i_tx_tready`` for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more) while ``i_link_up`` is high, counted from the cycle it became the oldest waiting TLP
+     - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress, no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
      - held until completion or timeout
 
 Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
