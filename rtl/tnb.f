@@ -20,6 +20,7 @@ rtl/tnb_cfg_space.sv
 rtl/tnb_cfg_regs.sv
 rtl/tnb_cfg_cplq.sv
 rtl/tnb_cfg.sv
+rtl/tnb_msg.sv
 rtl/tnb_egr_credit.sv
 rtl/tnb_egr_stage.sv
 rtl/tnb_egr_post.sv
