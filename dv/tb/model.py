@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
+from .msg_model import MessageModel, MessageSide
 from .tlp_stream import TnbTlp
 
 MASK32 = 0xFFFFFFFF
@@ -456,6 +457,7 @@ class SideState:
                 entry.valid = False
         self.rid_entries = [0] * RID_ENTRIES
         self.rid_enable = False
+        self.message = MessageSide(self.name)
 
     # DERIVED STATE
     @property
@@ -709,6 +711,7 @@ class Model:
         self.tags = {"A": {}, "B": {}}  # per TX side, tag -> Piece that holds it
         self.last_timeout = {"A": None, "B": None}  # T of the piece issued last for each source side
         self.ambiguous = []  # completions placed where the specification allows either outcome
+        self.msg = MessageModel(self)
 
     @staticmethod
     def peer(name):
@@ -719,6 +722,7 @@ class Model:
             side.reset()
         self.tags = {"A": {}, "B": {}}
         self.last_timeout = {"A": None, "B": None}
+        self.msg.flush()
 
     # RECEIVE
     def receive(self, name, item):
@@ -844,6 +848,8 @@ class Model:
             return refuse(CAUSE_BAR0_LENGTH)
         if item.ep and item.fmt_type in MEMORY_WRITES:
             return refuse(CAUSE_POISONED)
+        if self.msg.access(side, item, outcome):
+            return outcome
         offset = item.address - side.bars[0]
         if item.fmt_type in MEMORY_WRITES:
             for index in range(item.length):

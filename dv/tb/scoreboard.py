@@ -77,6 +77,7 @@ class Scoreboard:
                 tlp.after_writes = self.posted_total[peer] if ordered and index == 0 else None
                 tlp.last = index == len(outcome.answer) - 1
             self.completions[peer].setdefault(read.key, deque()).extend(outcome.answer)
+        self.expect_message(name, outcome)
 
     def wait_completion(self, name, requester_id, tag, callback):
         key = (int(requester_id), tag)
@@ -105,8 +106,11 @@ class Scoreboard:
             self.error(f"TX {name} cycle {cycle}: unexpected TLP {tlp.summary()}")
 
     def observe_write(self, name, tlp, cycle):
+        if self.message_write(name, tlp, cycle):
+            return
         self.memories[name].write(tlp)
         self.posted_seen[name] += 1
+        self.model.msg.apply_due(name, self.posted_seen[name])
         queue = self.posted[name]
         if not queue:
             self.error(f"TX {name} cycle {cycle}: write that no RX TLP predicts: {tlp.summary()}")
@@ -271,6 +275,25 @@ class Scoreboard:
         else:
             self.matched["message"] += 1
 
+    # DOORBELLS, SCRATCHPADS AND MSI-X
+    def expect_message(self, name, outcome):
+        """Queue the peer writes of an RX TLP and send the PBA vectors its side may now send."""
+        msg = self.model.msg
+        peer = self.model.peer(name)
+        for op in getattr(outcome, "peer_writes", ()):
+            msg.queue(op, self.posted_total[peer], self.posted_seen[peer])
+        msg.release_pending(name)
+
+    def message_write(self, name, tlp, cycle):
+        """Take an MSI-X write off TX name; False for any other write."""
+        msg = self.model.msg
+        if not msg.is_msix(name, tlp):
+            return False
+        for problem in msg.observe(name, tlp, self.posted_seen[name], cycle):
+            self.error(problem)
+        self.matched["msix"] += 1
+        return True
+
     # STATUS
     def outstanding(self):
         """What the model predicts and TX has not shown yet."""
@@ -292,6 +315,7 @@ class Scoreboard:
             waiting = [record.read for record in self.open_reads]
             missing.append(f"{len(waiting)} read(s) not answered, one is {waiting[0].summary()} with pieces "
                            f"{[piece.state for piece in waiting[0].pieces]}")
+        missing += self.model.msg.outstanding()
         return missing
 
     def read_problems(self):
