@@ -418,6 +418,48 @@ Credits (``test_credits.py``)
    * - ``test_posted_credits_tight_mixed_sizes``
      - PH 1 to 3 and small PD windows with random writes of 1 DW to 256 bytes, including far MPS 128, and a write one credit short that leaves only once the credit that makes it fit returns
 
+Doorbells, scratchpads and MSI-X (``test_msg.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model (``dv/tb/msg_model.py``) keeps, per side, ``DB_STATUS``, ``DB_MASK``, ``EVENT_VECTOR``, the 16 scratchpads, the MSI-X table and the PBA, and reads MSI-X Enable and Function Mask from the configuration model. A function reset or the global reset gives a side a new set of registers at their reset values. The model decodes BAR0 accesses in 0x200 to 0x2FF and 0x3000 to 0x3FFF, and passes the other DWs of a two-DW access to the general register model.
+
+A BAR0 write that covers ``PEER_DB_SET`` or a ``PEER_SPADn`` becomes a peer write holding only its peer DWs with all byte enables set. The scoreboard stamps it with the number of posted writes predicted on TX Y so far and applies it once that many have been seen there, so it never reaches TX. Applying a doorbell raises a vector for each bit that rises while unmasked in ``DB_MASK``. A raised vector is owed as an MSI-X write on TX Y, or sets its PBA bit while it may not be sent, and every RX TLP of a side lets that side's PBA vectors go once they may be sent. The scoreboard recognises an MSI-X write by its address, keeps it out of the far memory and the posted-write order, and checks that:
+
+- it matches an owed write field by field (address, data, header form, Requester ID, Tag, TC, attributes and byte enables);
+- at least as many posted writes had been seen on TX Y as were stamped on its peer write;
+- vectors raised together leave lowest first.
+
+The moment the RTL applies a peer write cannot be seen at the ports. A read of a register that a peer write may still change (queued, or applied fewer than 64 cycles ago) leaves the bits it touches open, and the tests read exact values only once the streams are quiet. A vector raised again while its MSI-X write is owed may give a second write, because the first may already have been built, and the model accepts one or two.
+
+Every test also checks its results directly from the specification: it recognises the MSI-X writes of the entries it programmed in the TX log and compares the vectors and their order, and it compares register reads with the values the specification gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_msix_never_passes_doorbell_data_both_directions``
+     - 96 rounds per direction, both at once, in batches of eight. Each round writes 1 to 5 random window writes and then rings its own doorbell, with TX backpressure of 0.4 and posted credit (PH 4, PD 48) held for 20 to 400 cycles at random. When each MSI-X write is seen, every byte written before its doorbell must already be in the far memory.
+   * - ``test_msix_masks_pba_and_doorbell_mask``
+     - a vector masked in its entry, under Function Mask and with MSI-X Enable clear sets its PBA bit, sends nothing and fires once on unmask. A vector raised twice while pending is sent once. ``DB_MASK`` sets the doorbell without the interrupt and unmasking it sends nothing. Three bits in one write give three MSI-X writes, lowest first, and bits already set give none. Both directions.
+   * - ``test_db_status_clear_and_peer_set_meeting_clear``
+     - write 1 to clear with 0, with some bits and with all ones. Then host Y clears bit 12 back to back with no RX gaps while host X sets it 24 times, each set after the previous interrupt: every set gives its MSI-X write, so none was lost to a clear in the same cycle. Both directions.
+   * - ``test_scratchpads_local_and_peer_behind_data``
+     - local scratchpads written and read as one and two DWs, a partial write ignored, then 24 rounds per direction of data followed by a ``PEER_SPADn`` write under posted credit stalls. Host Y polls the scratchpad, and when the new value appears all the data must be in its far memory.
+   * - ``test_two_dw_peer_writes_and_peer_aliases_read_zero``
+     - two peer scratchpads in one write, a local ``SPAD15`` with ``PEER_SPAD0``, ``PEER_SPAD15`` with the DW after it, ``PEER_DB_SET`` with the local ``EVENT_VECTOR`` and with the DW before it: only the peer DWs apply. ``PEER_DB_SET`` and ``PEER_SPADn`` read 0 on both sides, alone and in two-DW reads.
+   * - ``test_msix_table_pba_read_back_and_reset_values``
+     - reset values out of random state, all 32 entries written in random order as one- and two-DW writes and read back (address bits 1:0 and Vector Control bits 31:1 read 0), a read across two entries, PBA writes ignored, ``EVENT_VECTOR`` bits 4:0, then the reset values again after a global reset
+   * - ``test_global_reset_with_doorbells_in_flight``
+     - a global reset while doorbells, scratchpad writes and data drain under TX backpressure of 0.6 in both directions: reset values after it, no MSI-X write from before it, and doorbells working once programmed again
+   * - ``test_peer_writes_toward_contained_side_dropped_and_counted``
+     - a window write and two peer writes held by zero posted credit toward B when B's link drops, then eight peer writes from A while contained: ``CONT_DROPPED`` counts all eleven and nothing reaches B
+   * - ``test_event_vector_on_live_side_after_link_down``
+     - a link down of each side in turn raises ``EVENT_VECTOR`` (set to 9, with vector 31 also programmed) on the other side, and both links down in one cycle raise nothing
+
+The two containment tests drive ``i_link_up`` and tell the message model of the event themselves. They run only against a design and a model with containment.
+
 Design review findings
 ----------------------
 

@@ -605,6 +605,48 @@ async def test_msix_table_pba_read_back_and_reset_values(dut):
     finish(env)
 
 
+@cocotb.test()
+async def test_global_reset_with_doorbells_in_flight(dut):
+    env = await start(dut, "reset_in_flight_bramble", tx_pause=0.6)
+    rng = env.rng
+    views = {}
+    for near, far in pairs(env):
+        views[far.name] = Vectors(far)
+        await enable_doorbells(far, views[far.name], range(MSIX_VECTORS))
+        await far.host.bar0_write(REG_SPAD, [0x5A5A_0000 | ord(far.name)])
+    await settle(env)
+
+    # doorbells and scratchpad writes behind data in both directions, reset while they drain
+    for near, far in pairs(env):
+        for bit in range(16):
+            random_data_writes(env, near, bit, 2)
+            near.host.send(posted_write_tlp(near, REG_PEER_DB_SET, [1 << bit]))
+            near.host.send(posted_write_tlp(near, REG_PEER_SPAD + 4 * (bit % SPADS), [rng.getrandbits(32)]))
+    await env.wait_for(lambda: all(views[side.name].seen() for side in env.sides), INTERRUPT_LIMIT,
+                       "first MSI-X writes before the reset")
+    await env.reset()
+    after = {side.name: views[side.name].mark() for side in env.sides}
+    await env.enumerate()
+    for side in env.sides:
+        await check_reset_values(env, side, "global reset in mid-traffic")
+    await env.cycles(500)
+    for side in env.sides:
+        late = views[side.name].seen(after[side.name])
+        assert not late, f"TX {side.name}: MSI-X writes {late} from before the reset sent after it"
+
+    # doorbells work again once programmed
+    for near, far in pairs(env):
+        for window, (index, base) in DATA_SEGMENTS[near.name].items():
+            await env.program_segment(near, window, index, base)
+        view = Vectors(far)
+        await enable_doorbells(far, view, (0, 17))
+        mark = view.mark()
+        random_data_writes(env, near, 0, 3)
+        await ring(near, 1 << 17 | 1)
+        await expect_vectors(env, view, mark, [0, 17], f"{near.name}->{far.name} after the reset")
+    finish(env)
+
+
 # 3f: CONTAINMENT
 def restore_links(env):
     for side in env.sides:
@@ -637,6 +679,7 @@ async def test_peer_writes_toward_contained_side_dropped_and_counted(dut):
     await env.cycles(100)
     queued = 3
 
+    mark = len(far.ctrl.tx_log)
     link_down(env, [far])
     await env.cycles(200)
     far.ctrl.release_credits()
@@ -650,6 +693,8 @@ async def test_peer_writes_toward_contained_side_dropped_and_counted(dut):
     dropped = await read(near, REG_CONT_DROPPED)
     assert dropped == queued + 8, f"CONT_DROPPED reads {dropped}, expected {queued} queued and 8 sent while contained"
     assert env.model.msg.dropped == 2 + 8, f"message model dropped {env.model.msg.dropped} peer writes"
+    late = [tlp.summary() for _, tlp in far.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES]
+    assert not late, f"TX B: writes after the link down {late}"
     restore_links(env)
     finish(env)
 
