@@ -16,6 +16,7 @@ rtl/tnb_npt_buf.sv
 rtl/tnb_npt_emit_data.sv
 rtl/tnb_npt_emit.sv
 rtl/tnb_npt.sv
+rtl/tnb_cont.sv
 rtl/tnb_cfg_space.sv
 rtl/tnb_cfg_regs.sv
 rtl/tnb_cfg_cplq.sv

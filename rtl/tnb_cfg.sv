@@ -10,6 +10,9 @@ module tnb_cfg
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  logic                          i_func_reset,
+    input  logic                          i_event,
+    input  logic                          i_fail,              // own side failed in the event
     input  logic                          i_loc_valid,
     input  loc_req_t                      i_loc_req,
     output logic                          o_loc_release,
@@ -24,16 +27,34 @@ module tnb_cfg
     input  logic                          i_unexp_valid,
     input  tlp_hdr_t                      i_unexp_hdr,
     output logic       [TIMEOUT_US_W-1:0] o_timeout_us,
-    output logic                          o_all_ones
+    output logic                          o_all_ones,
+    input  logic                          i_cpl_started,       // local completion header on TX
+    output logic                          o_init_flr,
+    output logic                          o_arm,
+    output logic                          o_cause_clear,
+    output logic                          o_dropped_clear,
+    output logic       [  STALL_US_W-1:0] o_stall_timeout_us,
+    input  logic       [            31:0] i_cont_status,
+    input  logic       [            31:0] i_cont_cause,
+    input  tlp_hdr_t                      i_cont_hdr,
+    input  logic       [            31:0] i_cont_dropped,
+    output logic       [             1:0] o_reg_write_en,
+    output logic       [   BAR0_DW_W-1:0] o_reg_dw,
+    output logic       [            63:0] o_reg_wdata,
+    output logic       [   BAR0_DW_W-1:0] o_reg_read_dw,
+    input  logic       [            63:0] i_reg_rdata
 );
 
   localparam int ACCESS_DW = 2;
 
   // FUNCTION RESET
-  // Configuration space and BAR0 registers take this reset, and the queues take the global one
+  // Configuration space and BAR0 registers take this reset, and the queues take the global one.
+  // What the queues hold when the own side fails is dropped on the event instead.
   logic function_rst_n;
+  logic drop;
 
-  assign function_rst_n = i_rst_n;
+  assign function_rst_n = i_rst_n && !i_func_reset;
+  assign drop           = i_event && i_fail;
 
   // REQUEST FIELDS
   tlp_dw0_t                      req_dw0;
@@ -105,10 +126,56 @@ module tnb_cfg
   assign atomic = (req_dw0.fmt inside {FMT_3DW_DATA, FMT_4DW_DATA}) &&
       (req_dw0.kind inside {TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS});
 
+  // MESSAGE BLOCK AND MSI-X REGION
+  localparam logic [BAR0_DW_W-1:0] MSG_BLOCK_MASK = 12'hFC0;  // 256 bytes
+  localparam logic [BAR0_DW_W-1:0] MSIX_REGION_MASK = 12'hC00;  // 4 KB
+
+  function automatic logic message_dw(input logic [BAR0_DW_W-1:0] dw);
+    return ((dw & MSG_BLOCK_MASK) == BAR0_MSG_DW) || ((dw & MSIX_REGION_MASK) == BAR0_MSIX_DW);
+  endfunction
+
+  logic [BAR0_DW_W-1:0] write_dw     [ACCESS_DW];
+  logic [ACCESS_DW-1:0] reg_write_en;
+
+  assign write_dw[0] = req_offset;
+  assign write_dw[1] = req_offset + 1'b1;
+
+  always_comb begin
+    for (int d = 0; d < ACCESS_DW; d++) begin
+      reg_write_en[d] = bar0_write_enable[d] && message_dw(write_dw[d]);
+    end
+  end
+
+  // Register port writes leave one cycle after arrival, so a later read on the same RX, which
+  // samples one cycle after its own arrival, sees them
+  logic [ACCESS_DW-1:0] reg_write_en_r;
+  logic [BAR0_DW_W-1:0] reg_dw_r;
+  logic [         63:0] reg_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!function_rst_n) begin
+      reg_write_en_r <= '0;
+    end else begin
+      reg_write_en_r <= reg_write_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reg_write_en != '0) begin
+      reg_dw_r    <= req_offset;
+      reg_wdata_r <= i_loc_req.data;
+    end
+  end
+
+  assign o_reg_write_en = reg_write_en_r;
+  assign o_reg_dw       = reg_dw_r;
+  assign o_reg_wdata    = reg_wdata_r;
+
   // STAGE 1
   // Reads sample the registers one cycle after arrival, after every earlier request has been
   // applied and before any later one.
   logic                 cpl_valid_r;
+  logic                 cpl_valid_nxt;
   logic                 cfg_read_r;
   logic                 has_data_r;
   logic [          2:0] status_r;
@@ -131,11 +198,13 @@ module tnb_cfg
   logic [ACCESS_DW-1:0] table_hit_r;
   logic [         63:0] table_data_r;
 
+  assign cpl_valid_nxt = i_loc_valid && need_cpl;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cpl_valid_r <= 1'b0;
     end else begin
-      cpl_valid_r <= i_loc_valid && need_cpl;
+      cpl_valid_r <= cpl_valid_nxt;
     end
   end
 
@@ -176,6 +245,7 @@ module tnb_cfg
   logic        raise_nonfatal;
   logic        raise_fatal;
   logic        system_error_sent;
+  logic        init_flr_write;
 
   tnb_cfg_space #(
       .SEG_SHIFT_W0(SEG_SHIFT_W0),
@@ -201,6 +271,7 @@ module tnb_cfg
       .o_raise_cor        (raise_cor),
       .o_raise_nonfatal   (raise_nonfatal),
       .o_raise_fatal      (raise_fatal),
+      .o_init_flr_write   (init_flr_write),
       .o_cfg_state        (o_cfg_state)
   );
 
@@ -229,12 +300,25 @@ module tnb_cfg
       .o_err_fatal      (err_fatal),
       .o_err_unsupported(err_unsupported),
       .o_err_abort      (err_abort),
-      .o_timeout_us     (o_timeout_us),
-      .o_all_ones       (o_all_ones)
+      .o_timeout_us      (o_timeout_us),
+      .o_all_ones        (o_all_ones),
+      .o_stall_timeout_us(o_stall_timeout_us),
+      .o_arm             (o_arm),
+      .o_cause_clear     (o_cause_clear),
+      .o_dropped_clear   (o_dropped_clear),
+      .i_cont_status     (i_cont_status),
+      .i_cont_cause      (i_cont_cause),
+      .i_cont_hdr        (i_cont_hdr),
+      .i_cont_dropped    (i_cont_dropped)
   );
 
   // READ DATA
-  logic [63:0] read_data;
+  logic [         63:0] read_data;
+  logic [BAR0_DW_W-1:0] read_dw  [ACCESS_DW];
+
+  assign read_dw[0]    = bar0_dw_r;
+  assign read_dw[1]    = bar0_dw_r + 1'b1;
+  assign o_reg_read_dw = bar0_dw_r;
 
   always_comb begin
     read_data = '0;
@@ -242,15 +326,88 @@ module tnb_cfg
       read_data[31:0] = space_read_data;
     end else begin
       for (int d = 0; d < ACCESS_DW; d++) begin
-        read_data[32*d+:32] = table_hit_r[d] ? table_data_r[32*d+:32] : regs_read_data[32*d+:32];
+        if (table_hit_r[d]) begin
+          read_data[32*d+:32] = table_data_r[32*d+:32];
+        end else if (message_dw(read_dw[d])) begin
+          read_data[32*d+:32] = i_reg_rdata[32*d+:32];
+        end else begin
+          read_data[32*d+:32] = regs_read_data[32*d+:32];
+        end
       end
     end
   end
+
+  // INITIATE FUNCTION LEVEL RESET
+  // Local completions leave in order, so the write's own completion is the one that starts after
+  // every completion accepted before it. In flight counts completions from acceptance until their
+  // header starts, and none is left after a drop.
+  localparam int FLIGHT_W = $clog2(2 * LOCAL_CPL_DEPTH + 1);
+
+  logic [FLIGHT_W-1:0] in_flight_r;
+  logic [FLIGHT_W-1:0] in_flight_nxt;
+  logic                flr_wait_r;
+  logic                flr_wait_nxt;
+  logic [FLIGHT_W-1:0] flr_ahead_r;  // completions to start before the write's own
+  logic [FLIGHT_W-1:0] flr_ahead_nxt;
+  logic                flr_started;
+  logic                init_flr_r;
+
+  assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
+
+  always_comb begin
+    if (drop) begin
+      in_flight_nxt = '0;
+    end else begin
+      in_flight_nxt = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
+    end
+  end
+
+  // A second Initiate FLR write while one waits is completed without starting its own reset
+  always_comb begin
+    flr_wait_nxt  = flr_wait_r;
+    flr_ahead_nxt = flr_ahead_r;
+    if (flr_started) begin
+      flr_wait_nxt = 1'b0;
+    end else if (flr_wait_r && i_cpl_started) begin
+      flr_ahead_nxt = flr_ahead_r - 1'b1;
+    end
+    if (init_flr_write && !flr_wait_nxt) begin
+      flr_wait_nxt  = 1'b1;
+      flr_ahead_nxt = in_flight_r - FLIGHT_W'(i_cpl_started);
+    end
+    if (drop) begin
+      flr_wait_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!function_rst_n) begin
+      flr_wait_r  <= 1'b0;
+      flr_ahead_r <= '0;
+      init_flr_r  <= 1'b0;
+    end else begin
+      flr_wait_r  <= flr_wait_nxt;
+      flr_ahead_r <= flr_ahead_nxt;
+      init_flr_r  <= flr_started && !drop;
+    end
+  end
+
+  assign o_init_flr = init_flr_r;
 
   // COMPLETIONS AND MESSAGES
   tnb_cfg_cplq u_cplq (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_drop             (drop),
+      .i_push_next        (cpl_valid_nxt),
       .i_push             (cpl_valid_r),
       .i_push_requester_id(requester_id_r),
       .i_push_tag         (tag_r),
@@ -324,8 +481,45 @@ module tnb_cfg
       i_loc_valid && (i_loc_req.op inside {LOC_BAR0_READ, LOC_BAR0_WRITE}) |->
       i_loc_req.dw_valid inside {2'b01, 2'b11});
 
-  a_release_is_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loc_release == i_cpl_pop);
+  a_release_covers_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_pop |-> o_loc_release);
+
+  a_fail_with_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail |-> i_event);
+
+  a_started_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> in_flight_r != '0);
+
+  a_in_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_flight_r <= FLIGHT_W'(2 * LOCAL_CPL_DEPTH));
+
+  a_flr_ahead_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flr_wait_r |-> flr_ahead_r < in_flight_r);
+
+  a_init_flr_on_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_init_flr |-> $past(i_cpl_started && flr_wait_r && flr_ahead_r == '0));
+
+  a_init_flr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_flr |=> !o_init_flr);
+
+  a_no_flr_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |=> !flr_wait_r && !o_init_flr);
+
+  a_reg_write_message_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_reg_write_en[0] |-> message_dw(o_reg_dw)) and
+      (o_reg_write_en[1] |-> message_dw(o_reg_dw + 1'b1)));
+
+  a_reg_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_reg_write_en));
+
+  a_cont_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_func_reset, i_event, i_fail, i_cpl_started}
+  ));
 
   a_unexp_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_unexp_valid));

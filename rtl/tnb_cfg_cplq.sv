@@ -4,6 +4,8 @@ module tnb_cfg_cplq
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_drop,               // own side failed in an event
+    input  logic                    i_push_next,          // a push enters the stage before i_push
     input  logic                    i_push,
     input  logic     [        15:0] i_push_requester_id,
     input  logic     [         9:0] i_push_tag,
@@ -130,6 +132,9 @@ module tnb_cfg_cplq
     push_entry.data          = i_push_data;
   end
 
+  logic cpl_head_valid;
+  logic cpl_pop;
+
   tnb_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(LOCAL_CPL_DEPTH)
@@ -138,16 +143,47 @@ module tnb_cfg_cplq
       .i_rst_n(i_rst_n),
       .i_push (i_push),
       .i_data (push_entry),
-      .i_pop  (i_cpl_pop),
-      .o_valid(o_cpl_valid),
+      .i_pop  (cpl_pop),
+      .o_valid(cpl_head_valid),
       .o_data (head_bits),
       .o_full (cpl_full),
       .o_count(cpl_count),
       .o_free (cpl_free)
   );
 
-  assign head_entry    = cpl_entry_t'(head_bits);
-  assign o_loc_release = i_cpl_pop;
+  assign head_entry = cpl_entry_t'(head_bits);
+
+  // COMPLETION DROP
+  // On a drop every completion in the queue, in this cycle's push and in the stage before it is
+  // discarded. Those are the oldest entries, so they are popped from the head one per cycle and
+  // hidden from the egress meanwhile. Each returns its local entry as it goes, and a completion
+  // the egress pops in the drop cycle returns its entry at that pop as usual.
+  logic [CPL_COUNT_W-1:0] drop_left_r;
+  logic [CPL_COUNT_W-1:0] drop_left_nxt;
+  logic                   drop_pop;
+
+  assign drop_pop    = (drop_left_r != '0) && cpl_head_valid;
+  assign cpl_pop     = i_cpl_pop || drop_pop;
+  assign o_cpl_valid = cpl_head_valid && (drop_left_r == '0);
+
+  always_comb begin
+    if (i_drop) begin
+      drop_left_nxt = cpl_count + CPL_COUNT_W'(i_push) - CPL_COUNT_W'(cpl_pop) +
+          CPL_COUNT_W'(i_push_next);
+    end else begin
+      drop_left_nxt = drop_left_r - CPL_COUNT_W'(drop_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_left_r <= '0;
+    end else begin
+      drop_left_r <= drop_left_nxt;
+    end
+  end
+
+  assign o_loc_release = cpl_pop;
 
   // COMPLETION HEADER
   tlp_dw0_t     cpl_dw0;
@@ -240,6 +276,8 @@ module tnb_cfg_cplq
   assign push_local = (i_raise_fatal || i_raise_nonfatal) && open_kinds[local_kind];
   assign push_cor   = i_raise_cor && open_kinds[KIND_COR];
 
+  // A drop empties the queue. Messages the egress has taken and not started are dropped there, so
+  // no start will come for them.
   always_comb begin
     write_ptr_nxt = write_ptr_r + SLOT_W'(push_local) + SLOT_W'(push_cor);
     take_ptr_nxt  = take_ptr_r + SLOT_W'(i_msg_pop);
@@ -251,6 +289,13 @@ module tnb_cfg_cplq
     end
     if (push_cor) begin
       pending_nxt[KIND_COR] = 1'b1;
+    end
+
+    if (i_drop) begin
+      write_ptr_nxt = '0;
+      take_ptr_nxt  = '0;
+      free_ptr_nxt  = '0;
+      pending_nxt   = '0;
     end
   end
 
@@ -313,6 +358,26 @@ module tnb_cfg_cplq
 
   a_cpl_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_pop |-> o_cpl_valid);
+
+  a_drop_hides_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_left_r != '0 |-> !o_cpl_valid);
+
+  a_drop_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_left_r <= CPL_COUNT_W'(LOCAL_CPL_DEPTH));
+
+  // The entries still to drop are in the queue or one cycle or two away from it
+  a_drop_entries_arrive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_left_r > cpl_count |-> ##[0:2] cpl_head_valid);
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_loc_release |-> (i_cpl_pop != drop_pop));
+
+  a_drop_empties_messages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop |=> !o_msg_valid && pending_r == '0);
 
   // Slots in use, from the free pointer to the write pointer, and messages not yet taken
   logic [SLOT_W-1:0] sva_held;

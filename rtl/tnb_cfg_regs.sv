@@ -1,4 +1,4 @@
-// General block and per-side containment controls of BAR0, with error log, counters and classes.
+// General and containment blocks of BAR0, with error log, counters and classes.
 module tnb_cfg_regs
   import tnb_pkg::*;
 #(
@@ -24,7 +24,15 @@ module tnb_cfg_regs
     output logic                        o_err_unsupported,
     output logic                        o_err_abort,
     output logic     [TIMEOUT_US_W-1:0] o_timeout_us,
-    output logic                        o_all_ones
+    output logic                        o_all_ones,
+    output logic     [  STALL_US_W-1:0] o_stall_timeout_us,
+    output logic                        o_arm,
+    output logic                        o_cause_clear,
+    output logic                        o_dropped_clear,
+    input  logic     [            31:0] i_cont_status,
+    input  logic     [            31:0] i_cont_cause,
+    input  tlp_hdr_t                    i_cont_hdr,
+    input  logic     [            31:0] i_cont_dropped
 );
 
   // REGISTER OFFSETS
@@ -34,8 +42,13 @@ module tnb_cfg_regs
   localparam logic [BAR0_DW_W-1:0] GEN_ERR_CAUSE = BAR0_GENERAL_DW + 12'h008;
   localparam logic [BAR0_DW_W-1:0] GEN_ERR_HDR = BAR0_GENERAL_DW + 12'h009;
   localparam logic [BAR0_DW_W-1:0] GEN_COUNTER = BAR0_GENERAL_DW + 12'h010;
-  localparam logic [BAR0_DW_W-1:0] CONT_CTRL = BAR0_GENERAL_DW + 12'h041;
-  localparam logic [BAR0_DW_W-1:0] CONT_TIMEOUT = BAR0_GENERAL_DW + 12'h050;
+  localparam logic [BAR0_DW_W-1:0] CONT_STATUS = BAR0_CONT_DW + 12'h000;
+  localparam logic [BAR0_DW_W-1:0] CONT_CTRL = BAR0_CONT_DW + 12'h001;
+  localparam logic [BAR0_DW_W-1:0] CONT_CAUSE = BAR0_CONT_DW + 12'h002;
+  localparam logic [BAR0_DW_W-1:0] CONT_HDR = BAR0_CONT_DW + 12'h004;
+  localparam logic [BAR0_DW_W-1:0] CONT_DROPPED = BAR0_CONT_DW + 12'h008;
+  localparam logic [BAR0_DW_W-1:0] CONT_TIMEOUT = BAR0_CONT_DW + 12'h010;
+  localparam logic [BAR0_DW_W-1:0] CONT_STALL = BAR0_CONT_DW + 12'h011;
 
   // REGISTER CONTENT
   localparam logic [31:0] BLOCK_ID = 32'h544E_4201;
@@ -44,6 +57,8 @@ module tnb_cfg_regs
   localparam int WINDOW1_LSB = 8;
   localparam int ACCESS_DW = 2;
   localparam int ALL_ONES_BIT = 8;
+  localparam int ARM_BIT = 0;
+  localparam int CAUSE_CLEAR_BIT = 31;
   localparam logic [TIMEOUT_US_W-1:0] TIMEOUT_MIN = TIMEOUT_US_W'(1);
   localparam logic [TIMEOUT_US_W-1:0] TIMEOUT_MAX = TIMEOUT_US_W'(TIMEOUT_US_MAX);
 
@@ -92,6 +107,10 @@ module tnb_cfg_regs
   logic [         31:0] control_word;
   logic                 timeout_write;
   logic [         31:0] timeout_word;
+  logic                 stall_write;
+  logic [         31:0] stall_word;
+  logic                 cause_clear;
+  logic                 dropped_clear;
 
   assign write_dw[0]   = i_write_dw;
   assign write_dw[1]   = i_write_dw + 1'b1;
@@ -105,6 +124,10 @@ module tnb_cfg_regs
     control_word  = '0;
     timeout_write = 1'b0;
     timeout_word  = '0;
+    stall_write   = 1'b0;
+    stall_word    = '0;
+    cause_clear   = 1'b0;
+    dropped_clear = 1'b0;
     for (int d = 0; d < ACCESS_DW; d++) begin
       if (i_write_enable[d]) begin
         if (write_dw[d] == GEN_ERR_CAUSE && write_word[d][ERR_VALID]) begin
@@ -122,6 +145,16 @@ module tnb_cfg_regs
         if (write_dw[d] == CONT_TIMEOUT) begin
           timeout_write = 1'b1;
           timeout_word  = write_word[d];
+        end
+        if (write_dw[d] == CONT_STALL) begin
+          stall_write = 1'b1;
+          stall_word  = write_word[d];
+        end
+        if (write_dw[d] == CONT_CAUSE && write_word[d][CAUSE_CLEAR_BIT]) begin
+          cause_clear = 1'b1;
+        end
+        if (write_dw[d] == CONT_DROPPED) begin
+          dropped_clear = 1'b1;
         end
       end
     end
@@ -222,21 +255,28 @@ module tnb_cfg_regs
   end
 
   // CONTAINMENT CONTROLS
-  // Only ALL_ONES of CONT_CTRL and the completion timeout are built. ARM reads 0.
+  // ARM, the record clear and the drop counter clear are pulses to the containment unit
   logic [TIMEOUT_US_W-1:0] timeout_r;
   logic [TIMEOUT_US_W-1:0] timeout_nxt;
   logic [TIMEOUT_US_W-1:0] timeout_value;
   logic                    all_ones_r;
   logic                    all_ones_nxt;
+  logic [  STALL_US_W-1:0] stall_r;
+  logic [  STALL_US_W-1:0] stall_nxt;
+  logic                    arm_r;
+  logic                    cause_clear_r;
+  logic                    dropped_clear_r;
   logic                    unused_control_bits;
 
   assign timeout_value = timeout_word[TIMEOUT_US_W-1:0];
-  assign unused_control_bits = ^{control_word[31:ALL_ONES_BIT+1], control_word[ALL_ONES_BIT-1:0],
-                                 timeout_word[31:TIMEOUT_US_W]};
+  assign unused_control_bits = ^{control_word[31:ALL_ONES_BIT+1],
+                                 control_word[ALL_ONES_BIT-1:ARM_BIT+1],
+                                 timeout_word[31:TIMEOUT_US_W], stall_word[31:STALL_US_W]};
 
   always_comb begin
     timeout_nxt  = timeout_r;
     all_ones_nxt = all_ones_r;
+    stall_nxt    = stall_write ? stall_word[STALL_US_W-1:0] : stall_r;
     if (timeout_write) begin
       if (timeout_value < TIMEOUT_MIN) begin
         timeout_nxt = TIMEOUT_MIN;
@@ -253,16 +293,28 @@ module tnb_cfg_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timeout_r  <= TIMEOUT_MAX;
-      all_ones_r <= 1'b0;
+      timeout_r       <= TIMEOUT_MAX;
+      all_ones_r      <= 1'b0;
+      stall_r         <= '0;
+      arm_r           <= 1'b0;
+      cause_clear_r   <= 1'b0;
+      dropped_clear_r <= 1'b0;
     end else begin
-      timeout_r  <= timeout_nxt;
-      all_ones_r <= all_ones_nxt;
+      timeout_r       <= timeout_nxt;
+      all_ones_r      <= all_ones_nxt;
+      stall_r         <= stall_nxt;
+      arm_r           <= control_write && control_word[ARM_BIT];
+      cause_clear_r   <= cause_clear;
+      dropped_clear_r <= dropped_clear;
     end
   end
 
-  assign o_timeout_us = timeout_r;
-  assign o_all_ones   = all_ones_r;
+  assign o_timeout_us       = timeout_r;
+  assign o_all_ones         = all_ones_r;
+  assign o_stall_timeout_us = stall_r;
+  assign o_arm              = arm_r;
+  assign o_cause_clear      = cause_clear_r;
+  assign o_dropped_clear    = dropped_clear_r;
 
   // READS
   logic [BAR0_DW_W-1:0] read_dw  [ACCESS_DW];
@@ -285,8 +337,12 @@ module tnb_cfg_regs
           read_word[d][ERR_VALID] = log_valid_r;
           read_word[d][3:0]       = log_cause_r;
         end
+        CONT_STATUS:  read_word[d] = i_cont_status;
         CONT_CTRL:    read_word[d][ALL_ONES_BIT] = all_ones_r;
+        CONT_CAUSE:   read_word[d] = i_cont_cause;
+        CONT_DROPPED: read_word[d] = i_cont_dropped;
         CONT_TIMEOUT: read_word[d][TIMEOUT_US_W-1:0] = timeout_r;
+        CONT_STALL:   read_word[d][STALL_US_W-1:0] = stall_r;
         default: begin
         end
       endcase
@@ -298,6 +354,11 @@ module tnb_cfg_regs
       for (int c = 0; c < COUNTERS; c++) begin
         if (read_dw[d] == GEN_COUNTER + c[BAR0_DW_W-1:0]) begin
           read_word[d] = counter_r[c];
+        end
+      end
+      for (int h = 0; h < HDR_DW; h++) begin
+        if (read_dw[d] == CONT_HDR + h[BAR0_DW_W-1:0]) begin
+          read_word[d] = i_cont_hdr[h];
         end
       end
     end
@@ -329,6 +390,14 @@ module tnb_cfg_regs
   a_timeout_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       timeout_r >= TIMEOUT_MIN && timeout_r <= TIMEOUT_MAX);
+
+  a_arm_pulse_from_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_arm |-> $past(control_write && control_word[ARM_BIT]));
+
+  a_clear_pulses_from_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cause_clear |-> $past(cause_clear)) and (o_dropped_clear |-> $past(dropped_clear)));
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     a_counter_saturates :

@@ -25,6 +25,7 @@ module tnb_cfg_space
     output logic                      o_raise_cor,
     output logic                      o_raise_nonfatal,
     output logic                      o_raise_fatal,
+    output logic                      o_init_flr_write,  // Initiate FLR written to 1
     output cfg_state_t                o_cfg_state
 );
 
@@ -94,6 +95,7 @@ module tnb_cfg_space
   localparam int DEV_EXT_TAG = 8;
   localparam int DEV_NS_ENABLE = 11;
   localparam int DEV_MRRS_LSB = 12;
+  localparam int DEV_INIT_FLR = 15;
   localparam int DEV_COR_DETECTED = 16;
   localparam int DEV_NONFATAL_DETECTED = 17;
   localparam int DEV_FATAL_DETECTED = 18;
@@ -491,6 +493,10 @@ module tnb_cfg_space
     endcase
   end
 
+  // INITIATE FUNCTION LEVEL RESET
+  // The bit is not stored, and reads 0
+  assign o_init_flr_write = i_write && (i_write_dw == REG_DEV_CONTROL) && write_set[DEV_INIT_FLR];
+
   // ERROR MESSAGES
   assign o_raise_cor = i_err_cor && cor_report_r;
   assign o_raise_nonfatal = i_err_nonfatal && (nonfatal_report_r || serr_enable_r) &&
@@ -511,6 +517,8 @@ module tnb_cfg_space
     o_cfg_state.ro_enable     = ro_enable_r;
     o_cfg_state.ns_enable     = ns_enable_r;
     o_cfg_state.id            = {bus_device_r, 3'b000};
+    o_cfg_state.msix_enable   = msix_enable_r;
+    o_cfg_state.msix_mask     = msix_mask_r;
   end
 
   // ASSERTIONS
