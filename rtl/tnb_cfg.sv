@@ -283,23 +283,23 @@ module tnb_cfg
       .SEG_SHIFT_W0(SEG_SHIFT_W0),
       .SEG_SHIFT_W1(SEG_SHIFT_W1)
   ) u_regs (
-      .i_clk            (i_clk),
-      .i_rst_n          (function_rst_n),
-      .i_error          (error),
-      .i_error_cause    (error_cause),
-      .i_error_hdr      (error_hdr),
-      .i_unexp_valid    (i_unexp_valid),
-      .i_unexp_hdr      (logged_hdr(i_unexp_hdr)),
-      .i_write_enable   (bar0_write_enable),
-      .i_write_dw       (req_offset),
-      .i_write_data     (i_loc_req.data),
-      .i_read_dw        (bar0_dw_r),
-      .o_read_data      (regs_read_data),
-      .o_err_cor        (err_cor),
-      .o_err_nonfatal   (err_nonfatal),
-      .o_err_fatal      (err_fatal),
-      .o_err_unsupported(err_unsupported),
-      .o_err_abort      (err_abort),
+      .i_clk             (i_clk),
+      .i_rst_n           (function_rst_n),
+      .i_error           (error),
+      .i_error_cause     (error_cause),
+      .i_error_hdr       (error_hdr),
+      .i_unexp_valid     (i_unexp_valid),
+      .i_unexp_hdr       (logged_hdr(i_unexp_hdr)),
+      .i_write_enable    (bar0_write_enable),
+      .i_write_dw        (req_offset),
+      .i_write_data      (i_loc_req.data),
+      .i_read_dw         (bar0_dw_r),
+      .o_read_data       (regs_read_data),
+      .o_err_cor         (err_cor),
+      .o_err_nonfatal    (err_nonfatal),
+      .o_err_fatal       (err_fatal),
+      .o_err_unsupported (err_unsupported),
+      .o_err_abort       (err_abort),
       .o_timeout_us      (o_timeout_us),
       .o_all_ones        (o_all_ones),
       .o_stall_timeout_us(o_stall_timeout_us),
@@ -314,7 +314,7 @@ module tnb_cfg
 
   // READ DATA
   logic [         63:0] read_data;
-  logic [BAR0_DW_W-1:0] read_dw  [ACCESS_DW];
+  logic [BAR0_DW_W-1:0] read_dw   [ACCESS_DW];
 
   assign read_dw[0]    = bar0_dw_r;
   assign read_dw[1]    = bar0_dw_r + 1'b1;
@@ -499,8 +499,9 @@ module tnb_cfg
       flr_wait_r |-> flr_ahead_r < in_flight_r);
 
   a_init_flr_on_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_init_flr |-> $past(i_cpl_started && flr_wait_r && flr_ahead_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_flr |-> $past(
+      i_cpl_started && flr_wait_r && flr_ahead_r == '0
+  ));
 
   a_init_flr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_flr |=> !o_init_flr);
@@ -509,9 +510,11 @@ module tnb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |=> !flr_wait_r && !o_init_flr);
 
   a_reg_write_message_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reg_write_en[0] |-> message_dw(o_reg_dw)) and
-      (o_reg_write_en[1] |-> message_dw(o_reg_dw + 1'b1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reg_write_en[0] |-> message_dw(
+      o_reg_dw
+  )) and(o_reg_write_en[1] |-> message_dw(
+      o_reg_dw + 1'b1
+  )));
 
   a_reg_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_reg_write_en));

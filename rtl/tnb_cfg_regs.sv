@@ -11,9 +11,9 @@ module tnb_cfg_regs
     input  logic                        i_error,
     input  cause_e                      i_error_cause,
     input  tlp_hdr_t                    i_error_hdr,
-    input  logic                        i_unexp_valid,      // from the tag tracker
+    input  logic                        i_unexp_valid,       // from the tag tracker
     input  tlp_hdr_t                    i_unexp_hdr,
-    input  logic     [             1:0] i_write_enable,     // per DW of the access
+    input  logic     [             1:0] i_write_enable,      // per DW of the access
     input  logic     [   BAR0_DW_W-1:0] i_write_dw,
     input  logic     [            63:0] i_write_data,
     input  logic     [   BAR0_DW_W-1:0] i_read_dw,
@@ -392,12 +392,16 @@ module tnb_cfg_regs
       timeout_r >= TIMEOUT_MIN && timeout_r <= TIMEOUT_MAX);
 
   a_arm_pulse_from_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_arm |-> $past(control_write && control_word[ARM_BIT]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arm |-> $past(
+      control_write && control_word[ARM_BIT]
+  ));
 
   a_clear_pulses_from_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cause_clear |-> $past(cause_clear)) and (o_dropped_clear |-> $past(dropped_clear)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cause_clear |-> $past(
+      cause_clear
+  )) and(o_dropped_clear |-> $past(
+      dropped_clear
+  )));
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     a_counter_saturates :

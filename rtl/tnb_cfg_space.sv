@@ -25,7 +25,7 @@ module tnb_cfg_space
     output logic                      o_raise_cor,
     output logic                      o_raise_nonfatal,
     output logic                      o_raise_fatal,
-    output logic                      o_init_flr_write,  // Initiate FLR written to 1
+    output logic                      o_init_flr_write,     // Initiate FLR written to 1
     output cfg_state_t                o_cfg_state
 );
 

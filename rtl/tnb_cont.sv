@@ -121,7 +121,7 @@ module tnb_cont
   logic   [SIDES-1:0] link_down;
   logic   [SIDES-1:0] hot_reset_rise;
   logic   [SIDES-1:0] flr_rise;
-  event_e             side_code     [SIDES];
+  event_e             side_code      [SIDES];
   logic   [SIDES-1:0] side_event;
   logic   [SIDES-1:0] side_link;
   logic               event_now;
@@ -298,17 +298,17 @@ module tnb_cont
     return result;
   endfunction
 
-  logic                    record_clear;
-  logic                    cause_valid_r;
-  logic                    cause_valid_nxt;
-  logic                    cause_side_r;
-  logic                    cause_side_nxt;
-  event_e                  cause_code_r;
-  event_e                  cause_code_nxt;
-  logic                    hdr_valid_r;
-  logic                    hdr_valid_nxt;
-  tlp_hdr_t                hdr_r;
-  tlp_hdr_t                hdr_nxt;
+  logic     record_clear;
+  logic     cause_valid_r;
+  logic     cause_valid_nxt;
+  logic     cause_side_r;
+  logic     cause_side_nxt;
+  event_e   cause_code_r;
+  event_e   cause_code_nxt;
+  logic     hdr_valid_r;
+  logic     hdr_valid_nxt;
+  tlp_hdr_t hdr_r;
+  tlp_hdr_t hdr_nxt;
 
   assign record_clear = i_a_cause_clear || i_b_cause_clear;
 
@@ -393,17 +393,17 @@ module tnb_cont
 
   // OUTPUTS
   always_comb begin
-    o_status                                 = '0;
-    o_status[STATUS_CONTAINED]               = contained_r;
-    o_status[STATUS_FLUSHED]                 = flushed_r;
-    o_status[STATUS_ARMED_LSB+:SIDES]        = armed_r;
-    o_status[STATUS_RESET_LSB+:SIDES]        = func_reset_r;
+    o_status                              = '0;
+    o_status[STATUS_CONTAINED]            = contained_r;
+    o_status[STATUS_FLUSHED]              = flushed_r;
+    o_status[STATUS_ARMED_LSB+:SIDES]     = armed_r;
+    o_status[STATUS_RESET_LSB+:SIDES]     = func_reset_r;
 
-    o_cause                                  = '0;
-    o_cause[CAUSE_VALID]                     = cause_valid_r;
-    o_cause[CAUSE_HDR_VALID]                 = hdr_valid_r;
-    o_cause[CAUSE_SIDE]                      = cause_side_r;
-    o_cause[CAUSE_CODE_LSB+:CAUSE_CODE_W]    = cause_code_r;
+    o_cause                               = '0;
+    o_cause[CAUSE_VALID]                  = cause_valid_r;
+    o_cause[CAUSE_HDR_VALID]              = hdr_valid_r;
+    o_cause[CAUSE_SIDE]                   = cause_side_r;
+    o_cause[CAUSE_CODE_LSB+:CAUSE_CODE_W] = cause_code_r;
   end
 
   assign o_a_func_reset = func_reset_r[SIDE_A_BIT];
@@ -425,9 +425,25 @@ module tnb_cont
 `ifndef SYNTHESIS
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {link_up_in, hot_reset_in, flr_in, init_flr_in, stall_in, arm_in, i_a_cause_clear,
-       i_b_cause_clear, i_a_dropped_clear, i_b_dropped_clear, i_a_drop_rx, i_a_drop_egr,
-       i_b_drop_rx, i_b_drop_egr, i_a_hdr_valid, i_b_hdr_valid, i_idle}
+      {
+        link_up_in,
+        hot_reset_in,
+        flr_in,
+        init_flr_in,
+        stall_in,
+        arm_in,
+        i_a_cause_clear,
+        i_b_cause_clear,
+        i_a_dropped_clear,
+        i_b_dropped_clear,
+        i_a_drop_rx,
+        i_a_drop_egr,
+        i_b_drop_rx,
+        i_b_drop_egr,
+        i_a_hdr_valid,
+        i_b_hdr_valid,
+        i_idle
+      }
   ));
 
   a_fail_with_event :
@@ -447,25 +463,31 @@ module tnb_cont
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !contained_r |-> armed_r == '0);
 
   a_failed_side_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_fail & ~func_reset_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fail & ~func_reset_r) == '0);
 
   a_link_reset_in_func_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_reset_r & ~func_reset_r) == '0);
 
   a_rearm_conditions :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $fell(contained_r) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      contained_r
+  ) |-> $past(
       (&armed_r) && !(|func_reset_r) && (&link_up_r) && flushed_r
   ) && o_epoch && armed_r == '0);
 
   a_irq_live_side_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (irq_r != '0) |-> o_event && $onehot(o_fail) && (irq_r == ~o_fail));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (irq_r != '0) |-> o_event && $onehot(
+      o_fail
+  ) && (irq_r == ~o_fail));
 
   a_flushed_after_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flushed_r |-> $past(i_idle, 1) && $past(i_idle, 2) && !$past(event_r, 1) && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushed_r |-> $past(
+      i_idle, 1
+  ) && $past(
+      i_idle, 2
+  ) && !$past(
+      event_r, 1
+  ) && !$past(
       event_r, 2
   ));
 
@@ -489,7 +511,9 @@ module tnb_cont
 
   a_hdr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hdr_valid_r && !record_clear |=> hdr_valid_r && $stable(hdr_r));
+      hdr_valid_r && !record_clear |=> hdr_valid_r && $stable(
+      hdr_r
+  ));
 
   a_cause_code_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -503,7 +527,11 @@ module tnb_cont
   a_dropped_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !dropped_clear && dropped_r != '1 && !dropped_sum[COUNTER_W] |=>
-      dropped_r == $past(dropped_r) + COUNTER_W'($past(drop_step)));
+      dropped_r == $past(
+      dropped_r
+  ) + COUNTER_W'($past(
+      drop_step
+  )));
 `endif
 
 endmodule
