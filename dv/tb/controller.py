@@ -6,12 +6,14 @@ from cocotb_bus.bus import Bus
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 
 from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES
+from .scoreboard import EVENT_SLACK
 from .tlp_stream import beats_to_tlp
 
 CREDIT_CLASSES = ("ph", "pd", "nph", "npd", "cplh", "cpld")
 CREDIT_WIDTH = {"ph": 12, "pd": 16, "nph": 12, "npd": 16, "cplh": 12, "cpld": 16}
 DEFAULT_CREDITS = {"ph": 32, "pd": 512, "nph": 32, "npd": 64, "cplh": 64, "cpld": 1024}
 MAX_UNUSED_GRANTS = 32
+GRANT_SETTLE = 2  # grant pulses this many edges after a reset input changes may come from before it
 
 
 class StreamBus(AxiStreamBus):
@@ -78,8 +80,9 @@ class Controller:
         self.np_grant = getattr(dut, f"o_{prefix}_np_grant")
         self.limit_signals = {kind: getattr(dut, f"i_{prefix}_fc_{kind}_limit") for kind in CREDIT_CLASSES}
         self.infinite_signals = {kind: getattr(dut, f"i_{prefix}_fc_{kind}_infinite") for kind in CREDIT_CLASSES}
-        for port in ("link_up", "hot_reset", "flr"):
-            getattr(dut, f"i_{prefix}_{port}").setimmediatevalue(1 if port == "link_up" else 0)
+        self.ports = {port: getattr(dut, f"i_{prefix}_{port}") for port in ("link_up", "hot_reset", "flr")}
+        self.restore_ports()
+        self.silent_resets = False  # a function reset may start unannounced (egress stall)
 
         self.initial = dict(DEFAULT_CREDITS)
         self.infinite = {kind: kind in ("cplh", "cpld") for kind in CREDIT_CLASSES}
@@ -98,6 +101,10 @@ class Controller:
         self.pending_np = deque()
         self.rx_waiting = deque()  # TLPs queued on the source whose first beat has not gone yet
         self.rx_in_tlp = False
+        self.rx_current = None
+        self.rx_beats = 0  # beats taken of the TLP in flight on RX
+        self.grant_mute = 0  # grant pulses up to this cycle are forgotten
+        self.tx_discard = None  # cycle from which TX beats are discarded while the link is down
         self.tx_beats = []
         self.tx_limits = None
         self.tx_start = 0
@@ -151,6 +158,77 @@ class Controller:
             self.source.clear_pause_generator()
             self.source.pause = False
 
+    # LINK AND FUNCTION RESETS
+    def restore_ports(self):
+        for port, signal in self.ports.items():
+            signal.setimmediatevalue(1 if port == "link_up" else 0)
+        self.tx_discard = None
+
+    def drive(self, port, value):
+        self.ports[port].value = value
+
+    def forget_grants(self):
+        """A function reset of this side begins: unused grants are gone, and pulses just after it are old."""
+        self.grants = 0
+        self.grant_mute = self.env.cycle + GRANT_SETTLE
+
+    def abandon(self, keep_in_flight):
+        """Drop what waits on RX; the TLP in flight is cut unless keep_in_flight, and far completions stay on an FLR."""
+        source = self.source
+        queued = []
+        while not source.queue.empty():
+            queued.append(source.queue.get_nowait())
+        source.queue_occupancy_bytes = 0
+        source.queue_occupancy_frames = 0
+        waiting = list(self.rx_waiting)
+        current = source.current_frame
+        unstarted = current is not None and not self.rx_in_tlp
+        if unstarted or (self.rx_in_tlp and not keep_in_flight):
+            source.assert_reset(True)
+            source.assert_reset(False)
+            if unstarted:
+                queued.insert(0, current)
+            self.rx_in_tlp = False
+            self.rx_current = None
+        self.rx_waiting = deque()
+        self.pending_np.clear()
+        for frame, tlp in zip(queued, waiting[len(waiting) - len(queued):]):
+            if keep_in_flight and tlp is not None and tlp.is_completion():
+                self.queue_rx(frame, tlp)
+            else:
+                frame.handle_tx_complete()
+
+    def cut_tx(self):
+        """The link went down: the TLP in flight on TX is discarded and so is anything taken until it is up."""
+        if self.tx_beats:
+            self.discard_tx_header(self.tx_beats[0][0])
+        self.tx_beats = []
+        self.tx_offered = None
+        self.tx_discard = self.env.cycle
+
+    def resume_tx(self):
+        self.tx_discard = None
+        self.tx_beats = []
+
+    def discard_tx_header(self, data):
+        """Credits of a discarded TX TLP go back as for any other, because the bridge consumed them."""
+        dwords = [(data >> (32 * n)) & 0xFFFFFFFF for n in range(4)]
+        self.env.scoreboard.tx_cut(self.name, dwords)
+        fmt, kind = dwords[0] >> 29, dwords[0] >> 24 & 0x1F
+        length = dwords[0] & 0x3FF or 1024
+        data_credits = (4 * length + 15) // 16 if fmt & 0x2 else 0
+        if (fmt, kind) in MEMORY_WRITES or (fmt, kind) in MESSAGE_TYPES:
+            classes = ("ph", "pd")
+        elif (fmt, kind) in COMPLETION_TYPES:
+            classes = ("cplh", "cpld")
+        else:
+            classes = ("nph", "npd")
+        for kind_name, needed in zip(classes, (1, data_credits)):
+            if needed and not self.infinite[kind_name]:
+                width = CREDIT_WIDTH[kind_name]
+                self.consumed[kind_name] = (self.consumed[kind_name] + needed) % (1 << width)
+                self.returns.append((self.env.cycle + self.return_delay[1], kind_name, needed))
+
     # RX
     def queue_rx(self, frame, tlp):
         self.rx_waiting.append(tlp)
@@ -162,9 +240,12 @@ class Controller:
     # PER-CYCLE WORK
     def step(self, cycle):
         """Sample both streams and the grant at one rising edge and update credits."""
-        if self.np_grant.value.binstr == "1":
+        if self.np_grant.value.binstr == "1" and cycle > self.grant_mute:
             self.grants += 1
-            if self.grants > MAX_UNUSED_GRANTS:
+            if self.grants > MAX_UNUSED_GRANTS and self.silent_resets:
+                # the bridge forgot the unused grants in a reset the controller was not told of
+                self.grants = 1
+            elif self.grants > MAX_UNUSED_GRANTS:
                 self.env.scoreboard.error(f"side {self.name} cycle {cycle}: {self.grants} unused NP grants, more than 32")
 
         rx_valid = self.rx_bus.tvalid.value.binstr == "1"
@@ -172,7 +253,14 @@ class Controller:
             if not self.rx_in_tlp:
                 tlp = self.rx_waiting.popleft() if self.rx_waiting else None
                 self.rx_log.append((cycle, tlp))
+                self.rx_current = tlp
+                self.rx_beats = 0
+                if tlp is not None:
+                    tlp.rx_cycle = cycle
+            self.rx_beats += 1
             self.rx_in_tlp = self.rx_bus.tlast.value.binstr != "1"
+            if not self.rx_in_tlp and self.rx_current is not None:
+                self.rx_current.rx_end = cycle
 
         self.sample_tx(cycle)
 
@@ -205,6 +293,9 @@ class Controller:
             self.tx_offered = cycle
         if not ready:
             return
+        if self.tx_discard is not None:
+            self.discard_beat(cycle)
+            return
         data = self.tx_bus.tdata.value
         keep = self.tx_bus.tkeep.value
         if not (data.is_resolvable and keep.is_resolvable):
@@ -220,6 +311,14 @@ class Controller:
             beats, self.tx_beats = self.tx_beats, []
             offered, self.tx_offered = self.tx_offered, None
             self.finish_tx(beats, self.tx_start, offered)
+
+    def discard_beat(self, cycle):
+        self.tx_offered = None
+        if cycle > self.tx_discard + 1 + EVENT_SLACK:
+            self.env.scoreboard.error(f"TX {self.name} cycle {cycle}: beat taken while the link is down or in hot reset")
+        if not self.tx_beats and self.tx_bus.tdata.value.is_resolvable:
+            self.discard_tx_header(self.tx_bus.tdata.value.integer)
+        self.tx_beats = [] if self.tx_bus.tlast.value.binstr == "1" else [(0, 0)]
 
     def finish_tx(self, beats, cycle, offered=None):
         tlp, dwords, problems = beats_to_tlp(beats)

@@ -11,15 +11,17 @@ from .controller import Controller
 from .host import Host
 from .memory import FarMemory
 from .model import (
-    CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, CONT_ALL_ONES,
+    CONT_ARM, EVENT_FLR, EVENT_HOT_RESET, EVENT_INITIATE_FLR, EVENT_LINK_DOWN, EVENT_STALL, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, CONT_ALL_ONES,
     DEVCTL_EXT_TAG, DEVCTL_MPS_SHIFT, DEVCTL_MRRS_SHIFT, DEVCTL_NO_SNOOP, DEVCTL_RELAXED, MASK64, Model,
-    REG_CONT_CTRL, REG_CPL_TIMEOUT, REG_RID_CTRL, REG_RID_ENTRY, REG_SEG_TABLE, RID_VALID, SEG_BASE_LOW, SEG_SHIFTS,
+    REG_CONT_CTRL, REG_CONT_STATUS, STATUS_CONTAINED, REG_CPL_TIMEOUT, REG_RID_CTRL, REG_RID_ENTRY, REG_SEG_TABLE, RID_VALID, SEG_BASE_LOW, SEG_SHIFTS,
     SEG_VALID,
 )
 from .scoreboard import Scoreboard
 
 CLOCK_PS = 1740  # 575 MHz rounded to an even number of picoseconds
 SETTLE_CYCLES = 48
+INITIATED_RESET_CYCLES = 16
+EVENT_PORTS = {EVENT_LINK_DOWN: ("link_up", 0), EVENT_HOT_RESET: ("hot_reset", 1), EVENT_FLR: ("flr", 1)}
 
 
 class WatchdogExpired(Exception):
@@ -77,6 +79,8 @@ class Env:
         self.b.peer = self.a
         self.sides = (self.a, self.b)
         self.scoreboard = Scoreboard(self.model, {"A": self.a.mem, "B": self.b.mem})
+        self.scoreboard.on_initiate_flr = self.initiate_flr_started
+        self.failed = {"A": set(), "B": set()}  # event codes whose reset input each side holds now
 
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, units="ps").start())
         cocotb.start_soon(self.run())
@@ -134,6 +138,8 @@ class Env:
     def dispatch(self, ctrl, frame, item):
         """The TLP takes its place on the RX stream, so the model decodes it now."""
         outcome = self.model.receive(ctrl.name, item)
+        outcome.rx_tlp = item.tlp
+        outcome.source = ctrl.name
         self.scoreboard.expect(ctrl.name, outcome)
         ctrl.queue_rx(frame, item.tlp)
         return outcome
@@ -145,8 +151,10 @@ class Env:
         self.scoreboard.cancel_waiters()
         for side in self.sides:
             side.ctrl.reset_state()
+            side.ctrl.restore_ports()
             side.ctrl.drive_credits()
             side.mem.clear()
+            self.failed[side.name] = set()
         self.scoreboard.flush()
         self.scoreboard.resync_memory()
         self.model.reset()
@@ -154,6 +162,75 @@ class Env:
         self.dut.i_rst_n.value = 1
         self.in_reset = False
         await RisingEdge(self.dut.i_clk)
+
+    # CONTAINMENT EVENTS
+    def side(self, name):
+        return self.a if name == "A" else self.b
+
+    def contain(self, codes, latest=None):
+        """The model and scoreboard take an event of the sides in codes, sampled at the next clock edge."""
+        self.model.now = self.cycle
+        self.model.containment_event(codes, uncertain=self.busy())
+        self.scoreboard.contain(codes, self.cycle + 1, latest)
+
+    def fail(self, events):
+        """Drive the reset inputs of one or both sides in this cycle: events maps a side to code 1, 2 or 3."""
+        for side, code in events.items():
+            port, value = EVENT_PORTS[code]
+            side.ctrl.drive(port, value)
+            self.failed[side.name].add(code)
+            side.ctrl.forget_grants()
+            cut = code in (EVENT_LINK_DOWN, EVENT_HOT_RESET)
+            side.ctrl.abandon(keep_in_flight=not cut)
+            if cut:
+                side.ctrl.cut_tx()
+                side.mem.clear()
+            self.model.cont.set_in_reset(side.name, True)
+        self.contain({side.name: min(self.failed[side.name]) for side in events})
+
+    def recover(self, *sides):
+        """Release every reset input of the sides, which then wait to be enumerated again."""
+        self.model.now = self.cycle
+        for side in sides:
+            for code in self.failed[side.name]:
+                port, value = EVENT_PORTS[code]
+                side.ctrl.drive(port, 1 - value)
+            self.failed[side.name] = set()
+            side.ctrl.resume_tx()
+            self.model.cont.set_in_reset(side.name, False)
+
+    def initiate_flr_started(self, name, cycle):
+        """The completion of a write of Initiate FLR has started on TX, so the side's function reset begins."""
+        side = self.side(name)
+        side.ctrl.forget_grants()
+        self.model.cont.set_in_reset(name, True)
+        self.contain({name: EVENT_INITIATE_FLR})
+        cocotb.start_soon(self.end_initiated_reset(name))
+
+    async def end_initiated_reset(self, name):
+        await self.cycles(INITIATED_RESET_CYCLES + 1)
+        self.model.now = self.cycle
+        self.model.cont.set_in_reset(name, False)
+
+    def stall_event(self, side, latest):
+        """An egress stall of side was seen by latest; its function reset came unannounced."""
+        self.contain({side.name: EVENT_STALL}, latest)
+
+    async def rearm(self, limit=4_000, order=("A", "B")):
+        """Both hosts arm, and the bridge re-arms once its flush has finished; returns the cycles waited."""
+        for name in order:
+            side = self.side(name)
+            await side.host.bar0_write(REG_CONT_CTRL, [CONT_ARM | (CONT_ALL_ONES if side.state.all_ones else 0)])
+        start = self.cycle
+        while self.cycle - start < limit:
+            status = (await self.a.host.bar0_read(REG_CONT_STATUS))[0]
+            if not status & STATUS_CONTAINED:
+                self.model.now = self.cycle
+                self.model.rearmed()
+                self.scoreboard.settle()
+                return self.cycle - start
+            await self.cycles(20)
+        raise AssertionError(f"bridge still contained {limit} cycles after both sides armed{self.first_errors()}")
 
     # ENUMERATION
     async def enumerate(self, mps=(256, 256), mrrs=(512, 512), layouts=None, relaxed=True, no_snoop=True,
@@ -267,6 +344,8 @@ class Env:
 
     def check(self):
         """Final check: no mismatch, nothing missing, far memories as the model predicts."""
+        if self.scoreboard.events:
+            self.scoreboard.settle()
         problems = list(self.scoreboard.errors)
         problems += [f"missing: {text}" for text in self.scoreboard.outstanding()]
         problems += self.scoreboard.read_problems()

@@ -81,15 +81,28 @@ REG_CNT_MALFORMED = 0x040
 REG_CNT_REFUSED = 0x044
 REG_CNT_SEG_DROP = 0x048
 REG_CNT_UNEXP_CPL = 0x04C
+REG_CONT_STATUS = 0x100
 REG_CONT_CTRL = 0x104
+REG_CONT_CAUSE = 0x108
+REG_CONT_HDR0 = 0x110
+REG_CONT_DROPPED = 0x120
 REG_CPL_TIMEOUT = 0x140
+REG_STALL_TIMEOUT = 0x144
 REG_SEG_TABLE = (0x1000, 0x1800)
 REG_RID_ENTRY = 0x2000
 REG_RID_CTRL = 0x2080
 BAR0_ID_VALUE = 0x544E4201
 
 ERR_VALID = 1 << 31
+CONT_ARM = 1 << 0
 CONT_ALL_ONES = 1 << 8
+CONT_VALID = 1 << 31
+CONT_HAS_HEADER = 1 << 30
+CONT_FAILED_B = 1 << 8
+STATUS_CONTAINED = 1 << 0
+STATUS_FLUSHED = 1 << 1
+STATUS_ARMED = {"A": 1 << 2, "B": 1 << 3}
+STATUS_IN_RESET = {"A": 1 << 4, "B": 1 << 5}
 CPL_TIMEOUT_MIN = 1
 CPL_TIMEOUT_MAX = 50_000
 SEG_VALID = 1 << 0
@@ -108,6 +121,17 @@ CAUSE_POISONED = 8
 CAUSE_UNEXPECTED_CPL = 9
 CAUSE_MASTER_DISABLED = 10
 CAUSE_BAD_FUNCTION = 11
+
+# CONTAINMENT EVENTS
+EVENT_LINK_DOWN = 1
+EVENT_HOT_RESET = 2
+EVENT_FLR = 3
+EVENT_INITIATE_FLR = 4
+EVENT_STALL = 5
+RESET_SETTLE = 300  # cycles around a reset edge in which CONT_STATUS bits 5:4 are left open
+
+# BAR0 ranges owned by the message model of a side
+MESSAGE_RANGES = ((0x200, 0x300), (0x3000, 0x4000))
 
 MSG_ERR_COR = 0x30
 MSG_ERR_NONFATAL = 0x31
@@ -294,6 +318,7 @@ class Outcome:
     read: object = None  # ForwardedRead whose pieces leave on TX of the partner side
     answer: list = field(default_factory=list)  # completions on TX of the partner side that end a read
     answered: object = None  # ForwardedRead that the answer belongs to
+    local_answer: list = field(default_factory=list)  # synthesized answer on TX of the receiving side
 
 
 # READS THROUGH A WINDOW
@@ -316,6 +341,8 @@ class Piece:
         self.first_byte = address + lowest_enabled(first_be)
         self.byte_count = request_byte_count(length, first_be, last_be)
         self.tag = None
+        self.requester_id = None
+        self.event_held = False  # held across an event until its completion or timeout
         self.issue_cycle = None
         self.timeout = None  # T in microseconds, read when the header is taken
         self.state = "waiting"  # waiting, issued, complete, failed, orphan, quarantine, free
@@ -367,6 +394,7 @@ class ForwardedRead:
         self.after_writes = None  # posted writes toward the far side that the pieces must follow
         self.answer_started = None  # header cycle of the answer's first completion on TX X
         self.answer_done = None  # header cycle of the answer's last completion on TX X
+        self.settle_by = None  # last cycle a piece may still start after a containment event
 
     @property
     def key(self):
@@ -407,6 +435,119 @@ def split_read(address, length, first_be, last_be, size):
     return parts
 
 
+def message_offset(offset):
+    return any(low <= offset < high for low, high in MESSAGE_RANGES)
+
+
+class Containment:
+    """The bridge-wide containment block: armed or contained, the event record and the drop count."""
+
+    def __init__(self, model):
+        self.model = model
+        self.reset()
+
+    def reset(self):
+        self.contained = False
+        self.armed = {"A": False, "B": False}
+        self.cause = 0  # event code of the record, 0 when the record is empty
+        self.failed = None
+        self.header = None  # DWs of the first TLP handled at ingress, or "open" when timing decides which
+        self.dropped = 0
+        self.dropped_known = True
+        self.pending = False  # an event may fire that the model cannot place, so the record is left open
+        self.in_reset = {"A": False, "B": False}
+        self.reset_edge = -RESET_SETTLE
+        self.events = []  # (cycle, {side: code})
+
+    # EVENTS
+    def event(self, codes, uncertain):
+        """codes maps each failed side to its lowest event code of the cycle."""
+        for name in ("A", "B"):
+            if name in codes and not self.cause:
+                self.cause = codes[name]
+                self.failed = name
+                self.header = "open" if uncertain else None
+        self.contained = True
+        self.armed = {"A": False, "B": False}
+        self.pending = False
+        if uncertain:
+            self.dropped_known = False
+        self.events.append((self.model.now, dict(codes)))
+
+    def rearm(self):
+        self.contained = False
+        self.armed = {"A": False, "B": False}
+
+    def arm(self, name):
+        if self.contained:
+            self.armed[name] = True
+
+    def set_in_reset(self, name, value):
+        if self.in_reset[name] != value:
+            self.in_reset[name] = value
+            self.reset_edge = self.model.now
+
+    @property
+    def rearm_pending(self):
+        return self.contained and all(self.armed.values())
+
+    # INGRESS
+    def ingress(self, item, posted):
+        """A window TLP handled at ingress while contained."""
+        if posted:
+            self.dropped += 1
+        if self.cause and self.header is None:
+            header = list(item.dwords)
+            fmt = header[0] >> 29
+            if not fmt & 1:
+                header[3] = 0
+            self.header = header
+
+    # REGISTERS
+    def read(self, offset):
+        if offset == REG_CONT_STATUS:
+            value = STATUS_CONTAINED if self.contained else 0
+            care = MASK32 & ~STATUS_FLUSHED  # the flush runs on the bridge's own time
+            for name in ("A", "B"):
+                value |= STATUS_ARMED[name] if self.armed[name] else 0
+                value |= STATUS_IN_RESET[name] if self.in_reset[name] else 0
+            if self.model.now - self.reset_edge < RESET_SETTLE:
+                care &= ~(STATUS_IN_RESET["A"] | STATUS_IN_RESET["B"])
+            if self.rearm_pending or self.pending:
+                care &= ~(STATUS_CONTAINED | STATUS_ARMED["A"] | STATUS_ARMED["B"])
+            return value, care
+        if offset == REG_CONT_CAUSE:
+            if self.pending and not self.cause:
+                return 0, 0
+            if not self.cause:
+                return 0, MASK32 & ~CONT_HAS_HEADER if self.contained else MASK32
+            value = CONT_VALID | self.cause | (CONT_FAILED_B if self.failed == "B" else 0)
+            if self.header == "open":
+                return value, MASK32 & ~CONT_HAS_HEADER
+            return value | (CONT_HAS_HEADER if self.header else 0), MASK32
+        if REG_CONT_HDR0 <= offset < REG_CONT_HDR0 + 16:
+            if self.header == "open" or (self.contained and not self.cause) or self.pending:
+                return 0, 0
+            return (self.header[(offset - REG_CONT_HDR0) // 4] if self.header else 0), MASK32
+        if offset == REG_CONT_DROPPED:
+            return self.dropped & MASK32, (MASK32 if self.dropped_known else 0)
+        return 0, MASK32
+
+    def write(self, offset, data):
+        if offset == REG_CONT_CAUSE and data & CONT_VALID:
+            self.cause = 0
+            self.failed = None
+            self.header = None
+        elif offset == REG_CONT_DROPPED:
+            self.dropped = 0
+            self.dropped_known = True
+
+    def settle_dropped(self, value):
+        """The test has checked CONT_DROPPED against the writes it saw go missing, so the count is known again."""
+        self.dropped = value
+        self.dropped_known = True
+
+
 class SegmentEntry:
     def __init__(self):
         self.valid = False
@@ -421,19 +562,17 @@ class SegmentEntry:
 
 
 class SideState:
-    def __init__(self, name, seg_shifts):
+    def __init__(self, name, seg_shifts, containment=None):
         self.name = name
         self.seg_shifts = seg_shifts
         self.segments = [[SegmentEntry() for _ in range(SEGMENTS)] for _ in seg_shifts]
+        self.cont = containment
+        self.messages = None  # message model of this side, which owns MESSAGE_RANGES when attached
         self.reset()
 
     # RESET
     def reset(self):
         self.function_reset()
-        self.counters = {REG_CNT_MALFORMED: 0, REG_CNT_REFUSED: 0, REG_CNT_SEG_DROP: 0, REG_CNT_UNEXP_CPL: 0}
-        # the containment block is not reset by a function reset
-        self.cpl_timeout = CPL_TIMEOUT_MAX
-        self.all_ones = False
 
     def function_reset(self):
         self.bus = 0
@@ -456,6 +595,12 @@ class SideState:
                 entry.valid = False
         self.rid_entries = [0] * RID_ENTRIES
         self.rid_enable = False
+        # CONT_CTRL, CPL_TIMEOUT and STALL_TIMEOUT are per side and reset with the function
+        self.cpl_timeout = CPL_TIMEOUT_MAX
+        self.all_ones = False
+        self.stall_timeout = 0
+        if self.messages is not None:
+            self.messages.function_reset()
 
     # DERIVED STATE
     @property
@@ -589,6 +734,10 @@ class SideState:
     def bar0_read(self, offset):
         """Register value and the mask of bits that the specification pins down."""
         offset &= (1 << BAR0_SHIFT) - 4
+        if self.messages is not None and message_offset(offset):
+            return self.messages.bar0_read(offset)
+        if self.cont is not None and REG_CONT_STATUS <= offset < REG_CONT_CTRL + 0x20 and offset != REG_CONT_CTRL:
+            return self.cont.read(offset)
         if offset == REG_ID:
             return BAR0_ID_VALUE, MASK32
         if offset == REG_WINDOWS:
@@ -620,10 +769,18 @@ class SideState:
             return (CONT_ALL_ONES if self.all_ones else 0), MASK32
         if offset == REG_CPL_TIMEOUT:
             return self.cpl_timeout, MASK32
+        if offset == REG_STALL_TIMEOUT:
+            return self.stall_timeout, MASK32
         return 0, MASK32
 
     def bar0_write(self, offset, data):
         offset &= (1 << BAR0_SHIFT) - 4
+        if self.messages is not None and message_offset(offset):
+            self.messages.bar0_write(offset, data)
+            return
+        if self.cont is not None and offset in (REG_CONT_CAUSE, REG_CONT_DROPPED):
+            self.cont.write(offset, data)
+            return
         if offset == REG_ERR_CAUSE:
             if data & ERR_VALID:
                 self.err_valid = False
@@ -635,8 +792,12 @@ class SideState:
             self.rid_enable = bool(data & 1)
         elif offset == REG_CONT_CTRL:
             self.all_ones = bool(data & CONT_ALL_ONES)
+            if data & CONT_ARM and self.cont is not None:
+                self.cont.arm(self.name)
         elif offset == REG_CPL_TIMEOUT:
             self.cpl_timeout = min(max(data & 0xFFFF, CPL_TIMEOUT_MIN), CPL_TIMEOUT_MAX)
+        elif offset == REG_STALL_TIMEOUT:
+            self.stall_timeout = data & 0xFFFF
         else:
             for window, table in enumerate(REG_SEG_TABLE):
                 if table <= offset < table + 8 * SEGMENTS:
@@ -702,7 +863,8 @@ class SideState:
 class Model:
     def __init__(self, seg_shifts=SEG_SHIFTS):
         self.seg_shifts = tuple(seg_shifts)
-        self.sides = {name: SideState(name, self.seg_shifts) for name in ("A", "B")}
+        self.cont = Containment(self)
+        self.sides = {name: SideState(name, self.seg_shifts, self.cont) for name in ("A", "B")}
         self.memory = {"A": {}, "B": {}}  # far memory content each side's TX should leave
         self.now = 0  # clock cycle, kept by the environment
         self.timeout_slack = TIMEOUT_SLACK
@@ -717,6 +879,7 @@ class Model:
     def reset(self):
         for side in self.sides.values():
             side.reset()
+        self.cont.reset()
         self.tags = {"A": {}, "B": {}}
         self.last_timeout = {"A": None, "B": None}
 
@@ -827,10 +990,10 @@ class Model:
         register = item.config_register
         if item.fmt_type == TlpType.CFG_WRITE_0.value:
             side.bus, side.device = item.config_bus_device
-            if side.cfg_write(register, item.payload_dword(0), item.first_be):
-                side.function_reset()
-                side.bus, side.device = item.config_bus_device
+            flr = side.cfg_write(register, item.payload_dword(0), item.first_be)
             outcome.completion = self.completion(side, item, CplStatus.SC, TlpType.CPL, 4, 0)
+            # the function reset starts once this completion has started on TX
+            outcome.completion.initiates_flr = side.name if flr else None
             outcome.action = "config write"
         else:
             outcome.completion = self.completion(side, item, CplStatus.SC, TlpType.CPL_DATA, 4, 0,
@@ -881,6 +1044,8 @@ class Model:
             return refuse(CAUSE_MASTER_DISABLED)
         if not (entry.low_known and entry.high_known):
             raise ValueError(f"side {name} window {window}: segment base was never written, translation unknown")
+        if self.cont.contained:
+            return self.contained_ingress(side, far, item, translated, outcome)
         if item.fmt_type in MEMORY_READS:
             outcome.read = ForwardedRead(side, far, item, translated)
             outcome.action = "read forwarded"
@@ -928,6 +1093,61 @@ class Model:
             tlps.append(tlp)
         return tlps
 
+    # CONTAINMENT
+    def containment_event(self, codes, uncertain=True):
+        """Events of the sides in codes in one cycle; the failed sides' functions are reset."""
+        self.cont.event(codes, uncertain)
+        for name in codes:
+            self.sides[name].function_reset()
+        if len(codes) == 1:
+            self.message_event(self.peer(next(iter(codes))))
+
+    def rearmed(self):
+        self.cont.rearm()
+
+    def contained_ingress(self, side, far, item, translated, outcome):
+        """A window request received while contained: a write is dropped and counted, a read answered at once."""
+        posted = item.fmt_type in MEMORY_WRITES
+        self.cont.ingress(item, posted)
+        if posted:
+            outcome.action = "dropped, contained"
+            return outcome
+        read = ForwardedRead(side, far, item, translated)
+        read.pieces = []
+        read.ended = "contained"
+        outcome.local_answer = self.contained_answer(read)
+        outcome.answered = read
+        outcome.action = "answered, contained"
+        return outcome
+
+    def contained_answer(self, read):
+        """The one synthesized response to a read of the live side, as its side's CONT_CTRL.ALL_ONES selects."""
+        if self.sides[read.source].all_ones:
+            ones = {address: b"\xff" * 4 for address in range(read.address, read.address + 4 * read.length, 4)}
+            return self.data_answer(read, ones, poisoned=False)
+        return [self.status_answer(read, CplStatus.CA)]
+
+    def contain_read(self, read, codes):
+        """Tag state of a read that was outstanding at an event of the sides in codes."""
+        if read.ended in (None, "data"):
+            read.ended = "contained"
+        destination_code = codes.get(read.destination)
+        free_now = destination_code in (EVENT_LINK_DOWN, EVENT_HOT_RESET)
+        for piece in read.pieces:
+            if piece.state in ("issued", "orphan", "dead"):
+                piece.state = "orphan"
+                piece.event_held = True
+                if free_now:
+                    self.release(piece)
+            elif piece.state in ("complete", "failed"):
+                self.release(piece)
+
+    def message_event(self, live):
+        """The live side raises EVENT_VECTOR through its message model."""
+        messages = self.sides[live].messages
+        if messages is not None:
+            messages.containment_event()
+
     # TAG TRACKER
     def piece_request(self, piece, tag):
         """The memory read that a piece leaves as on TX of its destination, with the tag the bridge chose."""
@@ -954,6 +1174,7 @@ class Model:
         holder = self.tags[name].get(tag)
         self.tags[name][tag] = piece
         piece.tag = tag
+        piece.requester_id = int(self.sides[name].pcie_id)
         piece.issue_cycle = cycle
         piece.timeout = self.timeout_value(piece.read.source)
         piece.state = "orphan" if piece.read.ended else "issued"
@@ -1000,7 +1221,11 @@ class Model:
     def matched_piece(self, side, item):
         """The piece a completion names by Tag and Requester ID, or None."""
         piece = self.tags[side.name].get(item.completion_tag)
-        if piece is None or item.completion_requester_id != int(side.pcie_id):
+        if piece is None:
+            return None
+        # a tag held across a function reset answers to the ID its piece was sent with
+        wanted = piece.requester_id if getattr(piece, "event_held", False) else int(side.pcie_id)
+        if item.completion_requester_id != wanted:
             return None
         self.settle_timeout(piece.read)
         return piece

@@ -7,6 +7,12 @@ from .model import LOCKED_READS, MEMORY_READS, MEMORY_WRITES
 from .tlp_stream import apply_care, tlp_diff
 
 SEARCH_DEPTH = 64
+# Cycles from the clock edge that samples an event's input to the edge by which its effect must show on TX.
+# The specification places an event and a TX header in one cycle, and the inputs may pass one register.
+EVENT_SLACK = 2
+# A write received on a failed side this recently may still sit in its receive pipeline, where the
+# specification discards it, so it may or may not be counted in CONT_DROPPED.
+RX_PIPELINE_CYCLES = 64
 PIECE_READS = MEMORY_READS - LOCKED_READS
 
 
@@ -18,12 +24,34 @@ class ReadRecord:
         self.remaining = read.byte_count
         self.with_data = 0
         self.closed = False
+        self.mode = None  # "contained" or "dropped" once an event has decided the answer
+        self.real = None  # the answer the model predicted before the event
+        self.settle_by = None
+
+
+class WriteGroup:
+    """The TX parts of one posted write received on RX, for containment."""
+
+    def __init__(self, parts, rx_tlp, source):
+        self.parts = parts
+        self.rx_tlp = rx_tlp
+        self.source = source
+        self.seen = 0
+        self.settle_by = None
+        self.destination_failed = False
+        self.source_failed = False
+        self.event_cycle = None
+
+    @property
+    def delivered(self):
+        return self.seen == len(self.parts)
 
 
 class Scoreboard:
     """Matches every TLP seen on TX against the model's outcomes and checks the three invariants."""
 
     def __init__(self, model, memories, log=None):
+        self.on_initiate_flr = None  # called with (side, cycle) when the completion of an Initiate FLR write is seen
         self.model = model
         self.memories = memories
         self.log = log or logging.getLogger("cocotb.tb.scoreboard")
@@ -44,6 +72,7 @@ class Scoreboard:
         self.reads = {"A": {}, "B": {}}  # per source side, (requester, tag) -> ReadRecord of the latest read
         self.open_reads = set()
         self.reused = []  # held pieces whose tag was taken again before their answer was seen
+        self.flush_containment()
 
     def error(self, text):
         self.errors.append(text)
@@ -52,6 +81,7 @@ class Scoreboard:
     # EXPECTATIONS
     def expect(self, name, outcome):
         peer = self.model.peer(name)
+        self.group_write(outcome)
         self.posted[peer].extend(outcome.forwarded)
         self.posted_total[peer] += len(outcome.forwarded)
         if outcome.completion is not None:
@@ -77,6 +107,8 @@ class Scoreboard:
                 tlp.after_writes = self.posted_total[peer] if ordered and index == 0 else None
                 tlp.last = index == len(outcome.answer) - 1
             self.completions[peer].setdefault(read.key, deque()).extend(outcome.answer)
+        if outcome.local_answer:
+            self.expect_local_answer(name, outcome)
 
     def wait_completion(self, name, requester_id, tag, callback):
         key = (int(requester_id), tag)
@@ -105,9 +137,16 @@ class Scoreboard:
             self.error(f"TX {name} cycle {cycle}: unexpected TLP {tlp.summary()}")
 
     def observe_write(self, name, tlp, cycle):
+        if self.model_claims_write(name, tlp, cycle):
+            return
         self.memories[name].write(tlp)
         self.posted_seen[name] += 1
+        if self.optional[name] and self.observe_optional_write(name, tlp, cycle):
+            return
         queue = self.posted[name]
+        if queue and self.optional[name]:
+            # a newer write went first, so the older ones from before the event are dropped
+            self.drop_optional(name, len(self.optional[name]))
         if not queue:
             self.error(f"TX {name} cycle {cycle}: write that no RX TLP predicts: {tlp.summary()}")
             return
@@ -138,6 +177,9 @@ class Scoreboard:
 
         piece = queue.popleft()
         read = piece.read
+        if read.settle_by is not None and cycle > read.settle_by:
+            self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, "
+                       f"which must stop it by cycle {read.settle_by}")
         expected = self.model.piece_request(piece, tlp.tag)
         if expected != tlp:
             self.error(f"TX {name} cycle {cycle}: {piece.summary()} differs: {tlp_diff(expected, tlp)}")
@@ -177,8 +219,14 @@ class Scoreboard:
         answered = record if record is not None and record.closed else None
         if answered is not None:
             record = None
+        if record is not None and record.mode is not None:
+            if self.observe_contained_answer(name, record, tlp, cycle):
+                return
         if record is not None:
             self.check_answer_total(name, record, tlp, cycle)
+        if not self.completions[name].get(key) and self.optional_completions[name].get(key):
+            if self.observe_optional_completion(name, key, tlp, cycle):
+                return
 
         candidates = self.completions[name].get(key)
         if not candidates and record is not None and record.read.timeout_window and record.read.ended in (None, "timeout"):
@@ -200,6 +248,8 @@ class Scoreboard:
                 del self.completions[name][key]
             if expected == tlp:
                 self.matched["completion"] += 1
+                if getattr(expected, "initiates_flr", None) and self.on_initiate_flr is not None:
+                    self.on_initiate_flr(name, cycle)
             else:
                 self.error(f"TX {name} cycle {cycle}: completion differs: {tlp_diff(expected, tlp)}")
             read = getattr(expected, "read", None)
@@ -271,6 +321,191 @@ class Scoreboard:
         else:
             self.matched["message"] += 1
 
+    # CONTAINMENT
+    def flush_containment(self):
+        self.optional = {"A": deque(), "B": deque()}  # TX parts of writes from before an event, in order
+        self.event_groups = []
+        self.optional_completions = {"A": {}, "B": {}}
+        self.messages_waived = {"A": Counter(), "B": Counter()}
+        self.tx_cuts = {"A": 0, "B": 0}  # writes cut on a failed TX, which may or may not be counted
+        self.events = []
+
+    def group_write(self, outcome):
+        if outcome.forwarded:
+            group = WriteGroup(list(outcome.forwarded), getattr(outcome, "rx_tlp", None), getattr(outcome, "source", None))
+            for index, tlp in enumerate(outcome.forwarded):
+                tlp.group = group
+                tlp.part = index
+
+    def model_claims_write(self, name, tlp, cycle):
+        """An MSI-X write on TX belongs to the side's message model when one is attached."""
+        messages = self.model.sides[name].messages
+        return messages is not None and messages.observe_tx_write(tlp, cycle)
+
+    def expect_local_answer(self, name, outcome):
+        read = outcome.answered
+        for index, tlp in enumerate(outcome.local_answer):
+            tlp.read = read
+            tlp.after_writes = None
+            tlp.last = index == len(outcome.local_answer) - 1
+        record = ReadRecord(read)
+        self.reads[name][read.key] = record
+        self.open_reads.add(record)
+        self.completions[name].setdefault(read.key, deque()).extend(outcome.local_answer)
+
+    def contain(self, codes, cycle, latest=None):
+        """An event of the sides in codes: what was in flight may now go either way, within the rules."""
+        settle_by = (cycle if latest is None else latest) + EVENT_SLACK
+        self.events.append((cycle, settle_by, dict(codes)))
+        for name in ("A", "B"):
+            for tlp in self.posted[name]:
+                group = tlp.group
+                if group.settle_by is None:
+                    group.settle_by = settle_by
+                    group.event_cycle = cycle
+                    group.destination_failed = name in codes
+                    group.source_failed = self.model.peer(name) in codes
+                    self.event_groups.append(group)
+            self.optional[name].extend(self.posted[name])
+            self.posted[name].clear()
+
+        for record in list(self.open_reads):
+            read = record.read
+            self.model.contain_read(read, codes)
+            if read.settle_by is None:
+                read.settle_by = settle_by
+            source = read.source
+            predicted = self.completions[source].pop(read.key, None)
+            started = record.with_data or (read.answer_started is not None and read.answer_started <= settle_by)
+            record.real = predicted
+            record.settle_by = settle_by
+            if source in codes:
+                record.mode = "dropped"
+                self.open_reads.discard(record)
+            elif started:
+                if predicted:
+                    self.completions[source][read.key] = predicted
+            else:
+                record.mode = "contained"
+                answer = self.model.contained_answer(read)
+                for index, tlp in enumerate(answer):
+                    tlp.read = read
+                    tlp.after_writes = None
+                    tlp.last = index == len(answer) - 1
+                self.completions[source][read.key] = deque(answer)
+
+        for name in codes:
+            waiting = self.completions[name]
+            for key in list(waiting):
+                if not any(getattr(tlp, "read", None) is not None for tlp in waiting[key]):
+                    self.optional_completions[name][key] = (waiting.pop(key), settle_by)
+            self.messages_waived[name] = Counter(self.messages_expected[name])
+            for callback in list(self.waiters[name].values()):
+                callback(None)
+            self.waiters[name].clear()
+
+    def observe_optional_write(self, name, tlp, cycle):
+        queue = self.optional[name]
+        for index, candidate in enumerate(queue):
+            if candidate == tlp:
+                break
+        else:
+            return False
+        if index:
+            self.drop_optional(name, index)
+        queue.popleft()
+        group = candidate.group
+        late = cycle > group.settle_by
+        if candidate.part == 0 and late:
+            self.error(f"TX {name} cycle {cycle}: write from before the event in cycle {group.event_cycle} started "
+                       f"after cycle {group.settle_by}: {tlp.summary()}")
+        elif candidate.part and late and group.destination_failed:
+            self.error(f"TX {name} cycle {cycle}: second part of a split write sent to the failed side after the "
+                       f"event in cycle {group.event_cycle}: {tlp.summary()}")
+        elif candidate.part and group.seen != candidate.part:
+            self.error(f"TX {name} cycle {cycle}: second part of a split write without its first: {tlp.summary()}")
+        group.seen += 1
+        self.matched["write"] += 1
+        return True
+
+    def drop_optional(self, name, count):
+        """The oldest count parts can no longer arrive, because a later write has."""
+        for _ in range(count):
+            self.optional[name].popleft()
+            self.posted_seen[name] += 1
+
+    def observe_contained_answer(self, name, record, tlp, cycle):
+        """First completion of a read outstanding at an event; True when it has been dealt with here."""
+        real = record.real
+        mode = record.mode
+        if real and cycle <= record.settle_by and apply_care(real[0], tlp) == tlp:
+            # the answer started by the event, so it is the real one
+            self.completions[name][record.read.key] = real
+            record.mode = None
+            if mode == "dropped":
+                self.check_answer_total(name, record, tlp, cycle)
+                real.popleft()
+                self.matched["completion"] += 1
+                if not real:
+                    del self.completions[name][record.read.key]
+                else:
+                    self.optional_completions[name][record.read.key] = (self.completions[name].pop(record.read.key),
+                                                                       record.settle_by)
+                return True
+            return False
+        if mode == "dropped":
+            self.error(f"TX {name} cycle {cycle}: answer to {record.read.summary()}, a read of the failed side, "
+                       f"after the event: {tlp.summary()}")
+            return True
+        if real and real[0].status != CplStatus.SC and apply_care(real[0], tlp) == tlp:
+            # a far error answer that was waiting is an equally good single answer
+            self.completions[name][record.read.key] = real
+        record.mode = None
+        return False
+
+    def observe_optional_completion(self, name, key, tlp, cycle):
+        queue, settle_by = self.optional_completions[name][key]
+        if cycle <= settle_by and apply_care(queue[0], tlp) == tlp:
+            queue.popleft()
+            if not queue:
+                del self.optional_completions[name][key]
+            self.matched["completion"] += 1
+            return True
+        self.error(f"TX {name} cycle {cycle}: completion toward the failed side after the event: {tlp.summary()}")
+        del self.optional_completions[name][key]
+        return True
+
+    def tx_cut(self, name, dwords):
+        """A TLP cut short on the TX of a side whose link went down."""
+        if dwords and (dwords[0] >> 24) & 0xDF == 0x40:
+            self.tx_cuts[name] += 1
+
+    def settle(self):
+        """Everything from before the events has arrived or never will: drop the rest and adopt the far memories."""
+        for name in ("A", "B"):
+            self.drop_optional(name, len(self.optional[name]))
+            self.optional_completions[name].clear()
+        self.resync_memory()
+
+    def dropped_bounds(self):
+        """(low, high) of the writes from before the events that CONT_DROPPED may count."""
+        low = high = 0
+        for group in self.event_groups:
+            if group.delivered:
+                continue
+            rx = group.rx_tlp
+            received = getattr(rx, "rx_cycle", None)
+            if received is None:
+                continue  # never reached the bridge
+            whole = getattr(rx, "rx_end", None) is not None
+            if group.seen:
+                low += 1  # the first part started, so the second was dropped on purpose
+            elif whole and (not group.source_failed or group.event_cycle - received > RX_PIPELINE_CYCLES):
+                low += 1
+            high += 1
+        high += self.tx_cuts["A"] + self.tx_cuts["B"]
+        return low, high
+
     # STATUS
     def outstanding(self):
         """What the model predicts and TX has not shown yet."""
@@ -283,7 +518,7 @@ class Scoreboard:
                 first = next(iter(self.completions[name].values()))[0]
                 missing.append(f"TX {name}: {count} completion(s), one is {first.summary()}")
             for code, allowed in self.messages_expected[name].items():
-                if allowed and not self.messages_seen[name][code]:
+                if allowed > self.messages_waived[name][code] and not self.messages_seen[name][code]:
                     missing.append(f"TX {name}: message {code:#x} predicted {allowed} time(s), none seen")
             pieces = [piece for piece in self.pieces[name] if not piece.read.ended]
             if pieces:

@@ -1,0 +1,312 @@
+import cocotb
+from cocotbext.pcie.core.tlp import TlpType
+
+from tb.model import (
+    CFG_DEVICE_CONTROL, CONT_ALL_ONES, CONT_ARM, CONT_HAS_HEADER, DEVCTL_INITIATE_FLR, ERR_VALID, REG_CNT_SEG_DROP,
+    REG_CNT_UNEXP_CPL, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_STATUS, REG_ERR_CAUSE, REG_ID, REG_RID_CTRL,
+    REG_STALL_TIMEOUT, STATUS_ARMED, STATUS_CONTAINED, BAR0_ID_VALUE,
+)
+from tb.memory import Answer
+from tb.tlp_stream import TnbTlp, header_dwords
+from test_cont import (
+    BOUND, PAGE, SEGMENTS, Traffic, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_errors,
+    clear_record, fail_in_traffic, place_offset, read_record, reenumerate, start, wait_answers, with_context,
+)
+
+CYCLES_PER_US = 575
+UNPROGRAMMED = (0, 200)  # window 0 segment never programmed by the tests
+
+
+# SEVERAL EVENTS
+@cocotb.test()
+@with_context
+async def test_both_sides_fail_in_one_cycle(dut):
+    """Links A and B drop in the same cycle under traffic: side A recorded, no read answered, then re-arm."""
+    env = await start(dut, "both_fail_onyx", watchdog=400_000)
+    flows = [Traffic(env, side, 40, 10) for side in env.sides]
+    await env.wait_for(lambda: all(flow.sent >= 10 for flow in flows), 20_000, "traffic on both sides")
+    env.fail({env.a: 1, env.b: 1})
+    for flow in flows:
+        await flow.done()
+    await env.cycles(400)
+    for flow in flows:
+        stranded = [handle for _, handle in flow.handles if not handle.finished]
+        assert not stranded, f"side {flow.side.name}: {len(stranded)} reads left waiting"
+    env.recover(env.a, env.b)
+    for side in env.sides:
+        await reenumerate(env, side)
+    await check_record(env.b, 1, "A", "both links down")
+    await check_dropped(env, env.a, "both links down")
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=20, reads=6)
+
+
+@cocotb.test()
+@with_context
+async def test_second_event_while_contained_keeps_record(dut):
+    """Link A drops, side A arms after it returns, then B goes through hot reset: the record keeps A's event,
+    the armed bit is cleared and the bridge stays contained until both arm again."""
+    env = await start(dut, "second_event_topaz", watchdog=400_000)
+    await fail_in_traffic(env, env.a, 1, "first event")
+    env.recover(env.a)
+    await reenumerate(env, env.a)
+    await env.a.host.bar0_write(REG_CONT_CTRL, [CONT_ARM])
+    status = (await bar0(env.b, REG_CONT_STATUS))[0]
+    assert status & STATUS_ARMED["A"] and status & STATUS_CONTAINED, f"CONT_STATUS {status:#x} after side A armed"
+    env.fail({env.b: 2})
+    await env.cycles(300)
+    status = (await bar0(env.a, REG_CONT_STATUS))[0]
+    assert status & STATUS_CONTAINED and not status & STATUS_ARMED["A"], f"CONT_STATUS {status:#x} after the second event"
+    await check_record(env.a, 1, "A", "second event")
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await check_dropped(env, env.a, "two events")
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=20, reads=6)
+
+
+@cocotb.test()
+@with_context
+async def test_rearm_in_each_order_and_with_one_side_missing(dut):
+    """Re-arm with A then B, with B then A, and with only one side armed, when the bridge stays contained."""
+    env = await start(dut, "rearm_order_agate", watchdog=400_000)
+    for failed, order in ((env.b, ("A", "B")), (env.a, ("B", "A"))):
+        what = f"link down of side {failed.name}, arm order {order}"
+        env.fail({failed: 1})
+        await env.cycles(200)
+        env.recover(failed)
+        await reenumerate(env, failed)
+        lone = env.side(order[0])
+        for _ in range(2):  # a second arm write while armed changes nothing
+            await lone.host.bar0_write(REG_CONT_CTRL, [CONT_ARM])
+        for _ in range(6):
+            await env.cycles(400)
+            status = (await bar0(failed.peer, REG_CONT_STATUS))[0]
+            assert status & STATUS_CONTAINED and status & STATUS_ARMED[lone.name], \
+                f"{what}: CONT_STATUS {status:#x} with only side {lone.name} armed"
+        await clear_record(env)
+        await env.rearm(order=order)
+        status = (await bar0(env.a, REG_CONT_STATUS))[0]
+        assert not status & 0xF & ~0x2, f"{what}: CONT_STATUS {status:#x} after re-arm"
+    await after_rearm_traffic(env, writes=20, reads=6)
+
+
+@cocotb.test()
+@with_context
+async def test_window_traffic_while_contained(dut):
+    """With the bridge contained and quiet, window writes from the live host are dropped and counted exactly,
+    its reads answered at once in both modes, CONT_HDR holds the first, and BAR0 and configuration work."""
+    env = await start(dut, "contained_ingress_opal", watchdog=300_000)
+    env.fail({env.b: 1})
+    await env.cycles(200)
+    await env.quiesce()
+    await env.a.host.bar0_write(REG_CONT_DROPPED, [0])
+    env.model.cont.settle_dropped(0)
+    host = env.a.host
+    first = host.window_write(0, place_offset((0, 2), 0x100), bytes(range(32)))
+    for number in range(1, 5):
+        host.window_write(1, place_offset((1, 1), 0x1000 * number), bytes(range(64)))
+    ca = [host.window_read(0, place_offset((0, 3), 0x200 * n), 512) for n in range(3)]
+    await wait_answers(env, ca, 2_000, "reads while contained, CA mode")
+    assert {answer_kind(handle) for handle in ca} == {"CA"}
+    await env.a.host.bar0_write(REG_CONT_CTRL, [CONT_ALL_ONES])
+    ones = [host.window_read(1, place_offset((1, 1), 0x8000), PAGE)]
+    await wait_answers(env, ones, 2_000, "read while contained, all-ones mode")
+    assert answer_kind(ones[0]) == "ones" and len(ones[0].completions) == PAGE // 256
+    await env.quiesce()
+    dropped = (await bar0(env.a, REG_CONT_DROPPED))[0]
+    assert dropped == 5, f"CONT_DROPPED {dropped} after five writes while contained"
+    cause, header = await read_record(env.a)
+    words = header_dwords(first)
+    want = words + [0] * (4 - len(words))
+    assert cause & CONT_HAS_HEADER and header == want, \
+        f"CONT_CAUSE {cause:#x}, CONT_HDR {[hex(w) for w in header]}: expected the first write's header"
+    await clear_record(env)
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
+
+
+# FUNCTION LEVEL RESET
+def lookalike_payload():
+    """256 bytes whose later beats hold a Type 0 configuration write and a BAR0-style memory write header."""
+    config = TnbTlp()
+    config.fmt_type = TlpType.CFG_WRITE_0
+    config.length = 1
+    config.first_be = 0xF
+    config.address = 0x04
+    config.data = bytearray((0x6).to_bytes(4, "little"))
+    memory = TnbTlp()
+    memory.fmt_type = TlpType.MEM_WRITE
+    memory.address = 0xF000_0000 + REG_RID_CTRL
+    memory.length = 1
+    memory.first_be = 0xF
+    memory.data = bytearray(b"\x01\x00\x00\x00")
+    payload = bytearray(256)
+    for beat, tlp in ((2, config), (3, memory)):
+        for index, word in enumerate(header_dwords(tlp)):
+            payload[64 * beat + 4 * index:64 * beat + 4 * index + 4] = word.to_bytes(4, "little")
+    return bytes(payload)
+
+
+@cocotb.test()
+@with_context
+async def test_flr_in_mid_write_discards_rest_of_tlp(dut):
+    """FLR of B while RX B holds the header and two payload beats of a 256-byte write whose last beats look like
+    a configuration write and a BAR0 write: the rest is discarded through tlast and a read after it answered."""
+    env = await start(dut, "flr_lookalike_beryl", watchdog=300_000, rx_gaps=0)
+    await clear_errors(env.b)
+    await env.cycles(50)
+    env.b.ctrl.tx_pause(0)
+    bus = env.b.ctrl.rx_bus
+    tlp = env.b.host.window_write(0, place_offset((0, 2), 0x9_0000), lookalike_payload())
+    await env.wait_for(lambda: env.b.ctrl.rx_current is tlp and env.b.ctrl.rx_beats >= 3, 2_000, "two payload beats")
+    env.fail({env.b: 3})
+    await env.cycles(100)
+    assert bus.tvalid.value == 1, "the controller stopped presenting the write"
+    env.recover(env.b)
+    await env.wait_for(lambda: getattr(tlp, "rx_end", None) is not None, 500, "the write's last beats taken")
+    await reenumerate(env, env.b, segments=False)
+    cause = (await bar0(env.b, REG_ERR_CAUSE))[0]
+    assert cause == 0, f"ERR_CAUSE {cause:#x}: the rest of the write was parsed"
+    rid = (await bar0(env.b, REG_RID_CTRL))[0]
+    assert rid == 0, f"RID_CTRL {rid:#x}: a beat of the payload was applied as a BAR0 write"
+    await check_record(env.a, 3, "B", "FLR in mid-write")
+    await check_dropped(env, env.a, "FLR in mid-write")
+    await clear_record(env)
+    await env.rearm()
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_flr_then_late_completion_for_held_tag(dut):
+    """A read from A held at the far completer when B goes through FLR: A gets one synthesized answer, and the
+    completion that comes after the FLR is dropped without a log or count."""
+    env = await start(dut, "flr_late_cpl_zircon", watchdog=300_000)
+    env.b.mem.answer = Answer(hold_after=0)
+    handle = env.a.host.window_read(0, place_offset((0, 2), 0x6_0000), 256)
+    await env.wait_for(lambda: env.b.mem.jobs, 2_000, "the piece at the far completer")
+    request = env.b.mem.jobs[0]
+    env.b.mem.answer = Answer()
+    event = env.cycle + 1
+    env.fail({env.b: 3})
+    await wait_answers(env, [handle], BOUND + 200, "read from A")
+    assert answer_kind(handle) == "CA" and max(c.offered for c in handle.completions) <= event + BOUND
+    await env.cycles(100)
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    env.b.mem.release(request)
+    await env.cycles(300)
+    cause = (await bar0(env.b, REG_ERR_CAUSE))[0]
+    unexpected = (await bar0(env.b, REG_CNT_UNEXP_CPL))[0]
+    assert cause == 0 and unexpected == 0, f"late completion logged: ERR_CAUSE {cause:#x}, CNT_UNEXP_CPL {unexpected}"
+    await check_record(env.a, 3, "B", "FLR with a held tag")
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=6)
+
+
+@cocotb.test()
+@with_context
+async def test_initiate_flr_completion_first(dut):
+    """Host B writes Initiate Function Level Reset: its completion arrives, then B is reset and recorded with code 4."""
+    env = await start(dut, "initiate_flr_amber", watchdog=300_000)
+    flow = Traffic(env, env.a, 30, 8)
+    await env.wait_for(lambda: flow.sent >= 8, 10_000, "traffic from A")
+    control = env.b.state.device_control | DEVCTL_INITIATE_FLR
+    completion = await env.b.host.cfg_write(CFG_DEVICE_CONTROL, control)
+    assert completion.status == 0, f"Initiate FLR write completed with status {completion.status}"
+    await flow.done()
+    await wait_answers(env, [handle for _, handle in flow.handles], 4_000, "reads from A")
+    await env.cycles(100)
+    await reenumerate(env, env.b)
+    await check_record(env.a, 4, "B", "Initiate FLR")
+    await check_dropped(env, env.a, "Initiate FLR")
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
+
+
+# EGRESS STALL
+@cocotb.test()
+@with_context
+async def test_egress_stall_contains_and_live_host_keeps_access(dut):
+    """Side B's far credits freeze with its link up while host A writes and reads: the stall event fires within
+    STALL_TIMEOUT plus 1 us of the last header on TX B, A's reads are answered, and A's BAR0 keeps working."""
+    env = await start(dut, "stall_garnet", watchdog=500_000)
+    microseconds = 2
+    await env.b.host.bar0_write(REG_STALL_TIMEOUT, [microseconds])
+    await env.quiesce()
+    env.b.ctrl.silent_resets = True
+    env.b.ctrl.hold_credits()
+    env.model.cont.pending = True
+    flow = Traffic(env, env.a, 200, 20, gap=(4, 10))
+    await env.cycles(300)
+    last_header = lambda: max((cycle for cycle, _ in env.b.ctrl.tx_log), default=0)
+    seen = None
+    limit = env.cycle + 20 * microseconds * CYCLES_PER_US
+    while env.cycle < limit:
+        issued = env.cycle
+        status = (await bar0(env.a, REG_CONT_STATUS))[0]
+        if status & STATUS_CONTAINED:
+            seen = (issued, env.cycle)
+            break
+        await env.cycles(40)
+    await flow.done()
+    assert seen is not None, "no containment while TX B was stalled"
+    env.stall_event(env.b, seen[1])
+    stalled_from = last_header()
+    earliest = stalled_from + microseconds * CYCLES_PER_US
+    latest = stalled_from + (microseconds + 1) * CYCLES_PER_US
+    assert seen[1] >= earliest, f"stall event seen by cycle {seen[1]}, before STALL_TIMEOUT ran from cycle {stalled_from}"
+    assert seen[0] <= latest + 200, f"stall event seen only by a read sent in cycle {seen[0]}, latest {latest}"
+    handles = [handle for _, handle in flow.handles]
+    await wait_answers(env, handles, 3 * BOUND, "reads from A")
+    assert (await bar0(env.a, REG_ID))[0] == BAR0_ID_VALUE, "BAR0 of the live side unreadable after the stall"
+    await check_record(env.a, 5, "B", "egress stall")
+    env.b.ctrl.release_credits()
+    env.b.ctrl.silent_resets = False
+    await env.cycles(200)
+    await reenumerate(env, env.b)
+    await check_dropped(env, env.a, "egress stall")
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
+
+
+# SEGMENTS AFTER RESETS
+@cocotb.test()
+@with_context
+async def test_segments_invalid_after_global_reset_and_flr(dut):
+    """Out of a global reset from random state the bridge is armed and a write to a segment never programmed is
+    dropped and logged; after an FLR a write to a segment valid before it is dropped and logged the same way."""
+    env = await start(dut, "segments_after_flr_jade", watchdog=300_000)
+    status = (await bar0(env.a, REG_CONT_STATUS))[0]
+    assert not status & STATUS_CONTAINED, f"CONT_STATUS {status:#x} out of the global reset"
+    for side in env.sides:
+        await clear_errors(side)
+        side.host.window_write(0, place_offset(UNPROGRAMMED, 0x40), bytes(16))
+        await env.quiesce()
+        cause = (await bar0(side, REG_ERR_CAUSE))[0]
+        dropped = (await bar0(side, REG_CNT_SEG_DROP))[0]
+        assert cause == ERR_VALID | 6 and dropped == 1, f"side {side.name}: ERR_CAUSE {cause:#x}, CNT_SEG_DROP {dropped}"
+    env.fail({env.a: 3})
+    await env.cycles(100)
+    env.recover(env.a)
+    await reenumerate(env, env.a, segments=False)
+    await clear_errors(env.a)
+    await clear_record(env)
+    await env.rearm()
+    for window, table in SEGMENTS.items():
+        for index in table:
+            env.a.host.window_write(window, place_offset((window, index), 0x80), bytes(8))
+    await env.quiesce()
+    cause = (await bar0(env.a, REG_ERR_CAUSE))[0]
+    dropped = (await bar0(env.a, REG_CNT_SEG_DROP))[0]
+    assert cause == ERR_VALID | 6 and dropped == 3, f"after FLR: ERR_CAUSE {cause:#x}, CNT_SEG_DROP {dropped}"
+    env.check()
