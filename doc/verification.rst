@@ -343,7 +343,7 @@ Targets
      - ``make test MODULE=test_read_perf``, ``test_read_throughput_both_directions_at_once`` and ``test_read_throughput_far_latency_1_5_us``
    * - every outstanding request completed after a link-down
      - within 1,000 cycles
-     - not measured, because containment is not built in this release
+     - ``make test MODULE=test_cont``, ``test_containment_bound_all_tags_and_budget``
 
 Cover points
 ------------
@@ -418,6 +418,59 @@ Credits (``test_credits.py``)
    * - ``test_posted_credits_tight_mixed_sizes``
      - PH 1 to 3 and small PD windows with random writes of 1 DW to 256 bytes, including far MPS 128, and a write one credit short that leaves only once the credit that makes it fit returns
 
+Containment (``test_cont.py``, ``test_cont_events.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
+
+The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). A window request that fails a window check is refused with its cause first. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
+
+The timing of an event against TLPs in flight is not fixed at the ports, so at an event the scoreboard turns what it still expects into what may happen:
+
+- a write from before the event may arrive only if its first part starts on TX by two cycles after the input is sampled, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
+- a read of the live side gets its real answer only if the first completion started by that cycle, and otherwise exactly one synthesized answer. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
+- local completions and error messages toward the failed side may not start later, and no beat is taken on a TX whose link is down;
+- ``CONT_DROPPED`` is checked against the writes that went missing: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event, may be counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_link_down_each_side_mid_traffic_then_rearm``
+     - link down of A, then of B, with writes and reads from both hosts and the failed RX inside a TLP. Every read of the live side answered within 1,000 cycles with data or a CA, the failed side's reads never answered, ``CONT_STATUS``, ``CONT_CAUSE`` from both sides, a posted write presented in the cycle the link returns refused with cause 4, re-enumeration, ``CONT_DROPPED`` against the writes lost, re-arm from both sides in both orders, and traffic after it against the model
+   * - ``test_hot_reset_and_flr_each_side_mid_traffic``
+     - the same for a hot reset and an FLR of each side alone, with side B in all-ones mode
+   * - ``test_link_down_in_split_read_partly_issued``
+     - a 4 KB read in eight pieces with three issued (far NP credit 3, held), two 64-byte completions back for each. The far link drops: one all-ones answer. The requester's link drops: no answer, and the far completions that follow dropped without a log or count. After each re-arm a read reusing the tag gets its own data
+   * - ``test_containment_bound_all_tags_and_budget``
+     - with TX X held until the far link drops: 128 arrived 512-byte reads and 32 more in the NP queue in CA mode, and 4 KB reads at the grant budget in all-ones mode at near MPS 256 and 128. The figure from the event to the last answer beat is printed as ``RESULT`` and must be at most 1,000 cycles
+   * - ``test_link_down_with_completions_queued_toward_failed_side``
+     - host B's window and BAR0 reads answered into a held TX B when link B drops: nothing from before the event leaves on TX B after the link returns, and reads that reuse the tags get their own data
+   * - ``test_link_down_with_unstarted_writes_ahead_of_completion``
+     - writes from A held by zero posted credit at B, and B's read of A whose answer waits behind them: link A drops, the writes are counted and the read is still answered within the bound
+   * - ``test_link_down_while_write_payload_trickles``
+     - a 256-byte write under 85 % RX gaps cut after two payload beats by link A dropping: never delivered, counted or not
+   * - ``test_both_sides_fail_in_one_cycle``
+     - both links drop in one cycle under traffic: side A recorded, no read answered, both re-enumerated and re-armed
+   * - ``test_second_event_while_contained_keeps_record``
+     - a hot reset of B while contained after link A dropped and A armed: the record keeps A's event and A's armed bit clears
+   * - ``test_rearm_in_each_order_and_with_one_side_missing``
+     - one side armed (twice) leaves the bridge contained for 2,400 cycles, then re-arm with A first and with B first
+   * - ``test_window_traffic_while_contained``
+     - five writes and four reads of the live host while contained and quiet: ``CONT_DROPPED`` exactly 5, CA and all-ones answers, ``CONT_HDR`` the first write's header
+   * - ``test_flr_in_mid_write_discards_rest_of_tlp``
+     - FLR of B after the header and two payload beats of a 256-byte write whose last beats hold a configuration write and a BAR0 write header, presented after the FLR ends: nothing applied or logged
+   * - ``test_flr_then_late_completion_for_held_tag``
+     - a far FLR with a piece held at the completer: one CA, then the completion after the FLR dropped without a log or count
+   * - ``test_initiate_flr_completion_first``
+     - host B writes Initiate Function Level Reset under traffic from A: the completion arrives, then code 4 is recorded for B
+   * - ``test_egress_stall_contains_and_live_host_keeps_access``
+     - B's far credits frozen with ``STALL_TIMEOUT`` 2 us while A writes and reads: the event is seen no earlier than 2 us and no later than 3 us (plus a poll) after the last header on TX B, A's reads are answered and A's BAR0 reads back
+   * - ``test_segments_invalid_after_global_reset_and_flr``
+     - out of the global reset from random state the bridge is armed and a write to a never programmed segment is dropped and logged, and after an FLR, re-enumeration and re-arm so are writes to the three segments valid before it
+
 Design review findings
 ----------------------
 
@@ -432,65 +485,44 @@ The findings are listed in the design review. Parts of a finding that belong to 
    * - 1
      - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes``, and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
    * - 2
-     - the arrival side: ``test_invalid_segment_then_read``. The link-down half waits for containment.
+     - the arrival side: ``test_invalid_segment_then_read``. The flush: ``test_link_down_with_unstarted_writes_ahead_of_completion``.
    * - 3
      - ``test_write_then_far_completion_on_one_rx_with_destination_credit_zero``
    * - 4
-     - payload rollback after a length error: the Length and beat count cases of ``test_malformed_tlps_dropped_and_logged``, each followed by a good write. Reset in mid-TLP: ``test_global_reset_in_mid_traffic_both_directions``. Epochs wait for containment.
+     - payload rollback after a length error: the Length and beat count cases of ``test_malformed_tlps_dropped_and_logged``, each followed by a good write. Reset in mid-TLP: ``test_global_reset_in_mid_traffic_both_directions``. Epochs: ``test_link_down_each_side_mid_traffic_then_rearm`` and ``test_hot_reset_and_flr_each_side_mid_traffic`` (no write from before an event after re-arm), ``test_link_down_while_write_payload_trickles``.
    * - 5
-     - the arrival side, one answer per read whatever arrives in the same cycle: ``test_timeout_not_early_on_reused_tag`` of the unit testbench, which sweeps a last completion across its expiry, and ``test_emission_bank_conflict``. The event half waits for containment.
+     - the arrival side, one answer per read whatever arrives in the same cycle: ``test_timeout_not_early_on_reused_tag`` of the unit testbench, which sweeps a last completion across its expiry, and ``test_emission_bank_conflict``. The event: ``test_containment_bound_all_tags_and_budget`` (128 arrived reads with their answers queued) and ``test_link_down_with_completions_queued_toward_failed_side``.
    * - 6
-     - ``test_segments_invalid_from_random_start`` and ``test_global_reset_in_mid_traffic_both_directions`` for the global reset. The function reset waits for containment.
+     - ``test_segments_invalid_from_random_start`` and ``test_global_reset_in_mid_traffic_both_directions`` for the global reset, ``test_segments_invalid_after_global_reset_and_flr`` for the function reset.
    * - 7
      - ``test_writes_drain_with_far_np_credit_zero`` and ``test_writes_pass_reads_waiting_for_grants``
    * - 8
      - ``test_bar_sizing_by_writing_all_ones`` and ``test_first_and_last_byte_of_segments_0_and_255``
    * - 9
-     - ``test_unaligned_512_byte_and_4kb_reads`` and ``test_far_mrrs_128_256_and_512``. A link down in the middle of a split read waits for containment.
+     - ``test_unaligned_512_byte_and_4kb_reads`` and ``test_far_mrrs_128_256_and_512``. A link down in the middle of a split read: ``test_link_down_in_split_read_partly_issued``.
    * - 10
      - ``test_posted_throughput_both_directions``, ``test_one_beat_tlps_leave_back_to_back``, ``test_read_throughput_far_latency_1_5_us`` and ``test_read_tags_back_to_back``
    * - 11
      - ``test_segment_entry_written_in_either_dw_order_or_as_one_write``
    * - 12
-     - the grant budget: ``test_read_budget``. The 1,000-cycle bound waits for containment.
+     - the grant budget: ``test_read_budget``. The 1,000-cycle bound: ``test_containment_bound_all_tags_and_budget``.
    * - 13
-     - a far UR with a read partly issued: ``test_far_ur_and_ca_answered_as_one_cpl`` and ``test_far_ur_and_ca_on_one_piece``. A timeout with pieces unissued: ``test_completion_timeout_1us``. The link-down case waits for containment.
+     - a far UR with a read partly issued: ``test_far_ur_and_ca_answered_as_one_cpl`` and ``test_far_ur_and_ca_on_one_piece``. A timeout with pieces unissued: ``test_completion_timeout_1us``. The link down: ``test_link_down_in_split_read_partly_issued``.
    * - 14
      - ``test_split_write_then_read_same_256_bytes``
-   * - 15, 16, 17, 18
-     - wait for containment
+   * - 15
+     - ``test_flr_in_mid_write_discards_rest_of_tlp``
+   * - 16
+     - ``test_egress_stall_contains_and_live_host_keeps_access``
+   * - 17
+     - ``test_link_down_with_completions_queued_toward_failed_side``
+   * - 18
+     - ``test_containment_bound_all_tags_and_budget``
 
 Planned tests for parts not built
 ---------------------------------
 
-These directed tests are fixed now and will be written with containment. Each names the design review finding it covers.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - #
-     - planned test
-   * - 2
-     - a link down with unstarted posted writes ahead of a queued completion: the completion is answered
-   * - 5
-     - a link down with completion descriptors queued, and a link down in the same cycle as a read's last part arrives: each read gets exactly one kind of answer
-   * - 9
-     - a link down in the middle of a split read
-   * - 12
-     - a link down at the largest outstanding load the grant budget admits, in Completer Abort and in all-ones mode, measured against 1,000 cycles
-   * - 13
-     - a 4 KB read in eight pieces with three issued and the fourth held by zero NP credit when the far link drops: exactly one completion for the tag, and a later read that reuses the tag gets its own data
-   * - 15
-     - an FLR of side Y while rx Y holds the header and two payload beats of a 256-byte write, the controller presenting the last two beats after the FLR ends, followed by a configuration read: the beats are discarded and the read is answered
-   * - 16
-     - side Y's credit frozen with its link up while host X keeps writing and reading: the stall event fires after ``STALL_TIMEOUT``, every read from host X is answered, and BAR0 and configuration accesses of side X keep working
-   * - 17
-     - a completion descriptor queued for TX Y when link Y drops, then link Y returns and host Y reuses the requester ID and tag: the stale completion never appears, and the tag and buffer slot are reused
-   * - 18
-     - 128 fully arrived 512-byte reads held behind TX X when link Y drops in CA mode, and 4 KB reads at side X MPS 128 in all-ones mode: every read answered within 1,000 cycles
-
-The protocol models add these directed tests for containment (Protocol models, Findings and Checking the checks). Their other tests are written, in the tables above.
+The directed tests that the design review fixed for containment are written (see Containment and the findings table above). The protocol models add these, which are not written yet. ``test_flr_then_late_completion_for_held_tag`` covers the first half of ``test_flr_late_completion_dropped``.
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +549,6 @@ Not checked
 
 - Counter saturation at all ones, because 2^32 errors cannot be simulated. Only the clear on write and the count are checked.
 - An error raised in the cycle its kind of message is being sent, which the tests cannot place from the ports.
-- Hot reset, FLR, link down and Initiate Function Level Reset, whose behaviour is not built in this release. The tests drive ``i_link_up`` high and ``i_hot_reset`` and ``i_flr`` low throughout.
-- The containment, message and MSI-X registers, which are not built in this release and read as zero, apart from ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES``.
+- The message and MSI-X registers, and the ``EVENT_VECTOR`` interrupt of a containment event, which belong to the message tests.
+- The exact set of writes dropped at an event and the exact cycle of the event's effect, which the ports do not fix. The scoreboard accepts every outcome the specification allows (see Containment).
 - Three or more values of ``CPL_TIMEOUT`` with pieces outstanding at once. Only a change between two values is tested.

@@ -167,14 +167,15 @@ class Env:
     def side(self, name):
         return self.a if name == "A" else self.b
 
-    def contain(self, codes, latest=None):
+    def contain(self, codes, latest=None, uncertain=None):
         """The model and scoreboard take an event of the sides in codes, sampled at the next clock edge."""
         self.model.now = self.cycle
-        self.model.containment_event(codes, uncertain=self.busy())
+        self.model.containment_event(codes, uncertain=self.busy() if uncertain is None else uncertain)
         self.scoreboard.contain(codes, self.cycle + 1, latest)
 
     def fail(self, events):
         """Drive the reset inputs of one or both sides in this cycle: events maps a side to code 1, 2 or 3."""
+        uncertain = self.busy()
         for side, code in events.items():
             port, value = EVENT_PORTS[code]
             side.ctrl.drive(port, value)
@@ -186,7 +187,7 @@ class Env:
                 side.ctrl.cut_tx()
                 side.mem.clear()
             self.model.cont.set_in_reset(side.name, True)
-        self.contain({side.name: min(self.failed[side.name]) for side in events})
+        self.contain({side.name: min(self.failed[side.name]) for side in events}, uncertain=uncertain)
 
     def recover(self, *sides):
         """Release every reset input of the sides, which then wait to be enumerated again."""

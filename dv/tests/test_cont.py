@@ -240,8 +240,10 @@ async def fail_in_traffic(env, failed, code, what, writes=60, reads=16):
     await env.cycles(env.rng.randint(20, 60))
     await flows[live.name].done()
     await flows[failed.name].done()
-    before = [handle for cycle, handle in flows[live.name].handles if cycle < event]
+    before = [handle for _, handle in flows[live.name].handles if getattr(handle.request, "rx_cycle", event) < event]
     await wait_answers(env, before, BOUND + 200, f"{what}: side {live.name} reads outstanding at the event")
+    await wait_answers(env, [handle for _, handle in flows[live.name].handles], 4 * BOUND,
+                       f"{what}: side {live.name} reads sent while contained")
     late = [handle for handle in before if max(c.offered for c in handle.completions) > event + BOUND]
     assert not late, f"{what}: {len(late)} read(s) of side {live.name} answered more than {BOUND} cycles after the event"
     kinds = {answer_kind(handle) for _, handle in flows[live.name].handles}
@@ -360,10 +362,11 @@ async def bound_round(env, host_side, mode, what):
     await env.quiesce()
     host_side.ctrl.tx_pause(1.0)
     handles = []
+    mark = len(far.mem.requests)
     if mode == "CA":
         for number in range(160):
             handles.append(host_side.host.window_read(0, place_offset((0, 2), 0x1_0000 + 512 * number), 512))
-        await env.wait_for(lambda: len(far.mem.requests) >= 128 and not far.mem.jobs, 20_000,
+        await env.wait_for(lambda: len(far.mem.requests) - mark >= 128 and not far.mem.jobs, 20_000,
                            f"{what}: 128 pieces answered in full")
     else:
         for number in range(16):
@@ -379,13 +382,12 @@ async def bound_round(env, host_side, mode, what):
     figure = last - event
     cocotb.log.info("RESULT containment bound, %s: %d reads answered within %d cycles of the link down",
                     what, len(outstanding), figure)
+    await wait_answers(env, handles, 20_000, f"{what}: reads sent after the event")
     env.recover(far)
     await reenumerate(env, far)
     await check_dropped(env, host_side, what)
     await clear_record(env)
     await env.rearm()
-    for handle in handles:
-        await env.wait_for(lambda: handle.finished, 20_000, f"{what}: reads sent after the event")
     await env.quiesce()
     return figure, len(outstanding)
 
