@@ -408,6 +408,13 @@ async def test_containment_bound_all_tags_and_budget(dut):
 
 
 # QUEUED TOWARD THE FAILED SIDE
+async def register_read(host):
+    try:
+        await host.bar0_read(0x000)
+    except RequestAborted:
+        return "aborted"
+    return "answered"
+
 @cocotb.test()
 @with_context
 async def test_link_down_with_completions_queued_toward_failed_side(dut):
@@ -418,18 +425,14 @@ async def test_link_down_with_completions_queued_toward_failed_side(dut):
     env.b.ctrl.tx_pause(1.0)
     first_tag = host.next_tag
     handles = [host.window_read(0, place_offset((0, 2), 0x2_0000 + 256 * n), 256) for n in range(8)]
-    registers = [cocotb.start_soon(host.bar0_read(0x000)) for _ in range(4)]
+    registers = [cocotb.start_soon(register_read(host)) for _ in range(4)]
     await env.wait_for(lambda: not env.a.mem.jobs and len(env.a.mem.requests) >= 8, 4_000, "far data for B's reads")
     await env.cycles(100)
     env.fail({env.b: 1})
     env.b.ctrl.tx_pause(0.3)
     await env.cycles(300)
-    for task in registers:
-        try:
-            await task
-            raise AssertionError("a BAR0 read of the failed side was answered")
-        except RequestAborted:
-            pass
+    outcomes = [await task for task in registers]
+    assert outcomes == ["aborted"] * 4, f"BAR0 reads of the failed side: {outcomes}"
     assert all(handle.aborted for handle in handles), "a read of the failed side was answered"
     env.recover(env.b)
     await reenumerate(env, env.b)
