@@ -8,6 +8,10 @@ module tnb_rx
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_func_reset,          // own side in function reset
+    input  logic                        i_link_reset,          // own link down or in hot reset
+    input  logic                        i_contained,
+    input  logic                        i_epoch,               // containment epoch advances
     input  logic       [    DATA_W-1:0] i_rx_tdata,
     input  logic       [    KEEP_W-1:0] i_rx_tkeep,
     input  logic                        i_rx_tlast,
@@ -54,7 +58,11 @@ module tnb_rx
     output logic                        o_cpl_abort,
     output logic                        o_loc_valid,
     output loc_req_t                    o_loc_req,
-    input  logic                        i_loc_release
+    input  logic                        i_loc_release,
+    output logic                        o_drop,                // posted write dropped by containment
+    output logic                        o_cont_hdr_valid,      // TLP handled at ingress by containment
+    output tlp_hdr_t                    o_cont_hdr,
+    output logic                        o_idle                 // no blocked TLP, no discard
 );
 
   localparam int DELAY = 3;  // payload register stages, header beat S0 to S3
@@ -88,6 +96,9 @@ module tnb_rx
   logic [BEAT_CNT_W-1:0] beats_left_nxt;
   logic length_checked_r;
   logic length_checked_nxt;
+  logic skip_r;  // rest of a TLP cut by a function reset, discarded through tlast
+  logic skip_nxt;
+  logic flush;  // function reset, every TLP in the pipeline is discarded
 
   logic s0_valid_r;
   logic s0_valid_nxt;
@@ -95,6 +106,8 @@ module tnb_rx
   logic s0_last_r;  // header beat carried tlast
   logic [BEAT_CNT_W-1:0] s0_beats_r;  // payload beats the Length asks for
   logic s0_checked_r;  // Length can be checked against the beats
+  logic s0_blocked_r;  // window traffic handled at ingress by containment
+  logic s0_blocked_nxt;
 
   logic s1_valid_r;
   tlp_hdr_t s1_hdr_r;
@@ -102,12 +115,15 @@ module tnb_rx
   logic s1_has_pld_r;
   logic s1_length_error_r;
   logic s1_cfg_write_r;
+  logic s1_blocked_r;
 
   logic s2_valid_r;
   tlp_hdr_t s2_hdr_r;
   logic [PLD_DW_W-1:0] s2_data_r;
   logic s2_has_pld_r;
   logic s2_cfg_write_r;
+  logic s2_blocked_r;
+  logic s2_peer_r;
   logic s2_malformed_r;
   logic s2_np_type_r;
   logic s2_posted_write_r;
@@ -128,6 +144,8 @@ module tnb_rx
   logic [PLD_DW_W-1:0] s3_data_r;
   logic s3_has_pld_r;
   logic s3_cfg_write_r;
+  logic s3_blocked_r;
+  logic s3_peer_r;
   logic s3_malformed_r;
   logic s3_np_type_r;
   logic s3_posted_write_r;
@@ -147,9 +165,11 @@ module tnb_rx
   logic [63:0] s4_data_r;
   logic [1:0] s4_table_hit_r;
   logic s4_cfg_write_r;
+  logic s4_blocked_r;
   logic s4_malformed_r;
   logic s4_np_type_r;
-  logic s4_forward_r;  // posted write for the P queue
+  logic s4_forward_r;  // window write for the P queue
+  logic s4_marker_r;  // peer write for the P queue
   logic s4_read_r;  // read for the NP queue
   logic s4_completion_r;
   logic s4_local_r;  // answered or consumed by cfg
@@ -166,6 +186,10 @@ module tnb_rx
   logic s4_done_nxt;
   logic s4_error_r;  // a later payload beat broke the Length
   logic s4_error_nxt;
+  logic s4_blocked_nxt;
+  logic s4_blocked_now;  // blocked, or blocked by the epoch of this cycle
+  logic s4_counted;  // window or peer write, numbered in the P queue
+  logic s4_dropped;  // counted write dropped by containment at its end
 
   logic [DELAY-1:0] pipe_valid_r;
   logic [DELAY-1:0] pipe_first_r;
@@ -178,6 +202,7 @@ module tnb_rx
 
   // INPUT BEATS
   logic beat_take;
+  logic take_skip;
   logic take_header;
   logic take_first;
   logic take_body;
@@ -187,10 +212,12 @@ module tnb_rx
   tlp_hdr_t header_in;
   tlp_dw0_t header_in_dw0;
 
-  assign beat_take = i_rx_tvalid && tready_r;
+  assign flush = i_func_reset;
+  assign beat_take = i_rx_tvalid && o_rx_tready;
+  assign take_skip = beat_take && skip_r;
   assign take_first = beat_take && s0_valid_r && !s0_last_r;
   assign take_body = beat_take && body_r;
-  assign take_header = beat_take && !body_r && !(s0_valid_r && !s0_last_r);
+  assign take_header = beat_take && !skip_r && !body_r && !(s0_valid_r && !s0_last_r);
 
   assign header_in_dw0 = i_rx_tdata[31:0];
 
@@ -212,11 +239,22 @@ module tnb_rx
         (i_rx_tlast ? (beats_expected != BEAT_CNT_W'(1)) : (beats_expected <= BEAT_CNT_W'(1)));
   end
 
+  // A function reset discards the TLPs in the pipeline. On a link reset the controller
+  // drops the TLP it was sending, and otherwise it still sends the rest of it once ready
+  // rises, so those beats are skipped before the next header.
   always_comb begin
     body_nxt = body_r;
     beats_left_nxt = beats_left_r;
     length_checked_nxt = length_checked_r;
-    if (take_first || take_body) begin
+    skip_nxt = skip_r;
+    if (flush) begin
+      body_nxt = 1'b0;
+      beats_left_nxt = '0;
+      length_checked_nxt = 1'b0;
+      skip_nxt = !i_link_reset && (skip_r || body_r || (s0_valid_r && !s0_last_r));
+    end else if (take_skip) begin
+      skip_nxt = !i_rx_tlast;
+    end else if (take_first || take_body) begin
       body_nxt = !i_rx_tlast;
       beats_left_nxt = (beats_expected == '0) ? '0 : beats_expected - 1'b1;
       length_checked_nxt = beat_checked;
@@ -228,10 +266,12 @@ module tnb_rx
       body_r <= 1'b0;
       beats_left_r <= '0;
       length_checked_r <= 1'b0;
+      skip_r <= 1'b0;
     end else begin
       body_r <= body_nxt;
       beats_left_r <= beats_left_nxt;
       length_checked_r <= length_checked_nxt;
+      skip_r <= skip_nxt;
     end
   end
 
@@ -246,14 +286,20 @@ module tnb_rx
 
   assign hold = (s1_valid_r && s1_cfg_write_r) || (s2_valid_r && s2_cfg_write_r) ||
       (s3_valid_r && s3_cfg_write_r) || (s4_valid_r && s4_cfg_write_r);
-  assign s0_advance = s0_valid_r && !hold && (s0_last_r || take_first);
-  assign s0_valid_nxt = take_header || (s0_valid_r && !s0_advance);
+  assign s0_advance = s0_valid_r && !hold && !flush && (s0_last_r || take_first);
+  assign s0_valid_nxt = !flush && (take_header || (s0_valid_r && !s0_advance));
+
+  // A TLP is blocked when its header is taken while contained, and every TLP in the
+  // pipeline is blocked when the epoch advances, including one taken in that cycle
+  assign s0_blocked_nxt = take_header ? (i_contained || i_epoch) : (s0_blocked_r || i_epoch);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
+      s0_blocked_r <= 1'b0;
     end else begin
       s0_valid_r <= s0_valid_nxt;
+      s0_blocked_r <= s0_blocked_nxt;
     end
   end
 
@@ -273,6 +319,7 @@ module tnb_rx
   logic d_np_type;
   logic d_posted_write;
   logic d_bar0;
+  logic d_peer;
   logic d_window;
   logic d_completion;
   logic d_window_sel;
@@ -287,8 +334,10 @@ module tnb_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
+      s1_blocked_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_advance;
+      s1_blocked_r <= s0_blocked_r || i_epoch;
     end
   end
 
@@ -321,6 +370,7 @@ module tnb_rx
       .o_np_type     (d_np_type),
       .o_posted_write(d_posted_write),
       .o_bar0        (d_bar0),
+      .o_peer        (d_peer),
       .o_window      (d_window),
       .o_completion  (d_completion),
       .o_window_sel  (d_window_sel),
@@ -341,8 +391,10 @@ module tnb_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
+      s2_blocked_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= s1_valid_r && !flush;
+      s2_blocked_r <= s1_blocked_r || i_epoch;
     end
   end
 
@@ -356,6 +408,7 @@ module tnb_rx
       s2_np_type_r <= d_np_type;
       s2_posted_write_r <= d_posted_write;
       s2_bar0_r <= d_bar0;
+      s2_peer_r <= d_peer;
       s2_window_r <= d_window;
       s2_completion_r <= d_completion;
       s2_window_sel_r <= d_window_sel;
@@ -373,12 +426,12 @@ module tnb_rx
   assign s2_dw1 = s2_hdr_r[1];
   assign s2_address_dw = fmt_is_4dw(s2_dw0.fmt) ? s2_hdr_r[3] : s2_hdr_r[2];
 
-  assign o_lookup_valid = s2_valid_r && s2_window_r;
+  assign o_lookup_valid = s2_valid_r && s2_window_r && !flush;
   assign o_lookup_window = s2_window_sel_r;
   assign o_lookup_index = s2_seg_index_r;
   assign o_lookup_rid = s2_dw1.requester_id;
 
-  assign o_table_valid = s2_valid_r && s2_bar0_r;
+  assign o_table_valid = s2_valid_r && s2_bar0_r && !flush;
   assign o_table_write = s2_posted_write_r;
   assign o_table_dw = s2_address_dw[BAR0_SHIFT-1:2];
   assign o_table_dw_en = s2_table_dw_en_r;
@@ -390,6 +443,8 @@ module tnb_rx
   logic s3_forward;
   logic s3_forward_write;
   logic s3_forward_read;
+  logic s3_marker;
+  logic s3_counted;
   logic s3_completion;
   loc_op_e s3_op;
   cause_e s3_cause;
@@ -402,8 +457,10 @@ module tnb_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
+      s3_blocked_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r;
+      s3_valid_r <= s2_valid_r && !flush;
+      s3_blocked_r <= s2_blocked_r || i_epoch;
     end
   end
 
@@ -417,6 +474,7 @@ module tnb_rx
       s3_np_type_r <= s2_np_type_r;
       s3_posted_write_r <= s2_posted_write_r;
       s3_bar0_r <= s2_bar0_r;
+      s3_peer_r <= s2_peer_r;
       s3_window_r <= s2_window_r;
       s3_completion_r <= s2_completion_r;
       s3_window_sel_r <= s2_window_sel_r;
@@ -431,9 +489,11 @@ module tnb_rx
   assign s3_dw0 = s3_hdr_r[0];
   assign s3_window_ok = i_seg_valid && i_rid_ok && i_far_master_enable;
   assign s3_forward = s3_valid_r && s3_window_r && s3_window_ok;
-  assign s3_forward_write = s3_forward && s3_posted_write_r;
+  assign s3_forward_write = s3_forward && s3_posted_write_r && !flush;
   assign s3_forward_read = s3_forward && !s3_posted_write_r;
-  assign s3_completion = s3_valid_r && s3_completion_r;
+  assign s3_marker = s3_valid_r && s3_peer_r && !flush;
+  assign s3_counted = s3_forward_write || s3_marker;
+  assign s3_completion = s3_valid_r && s3_completion_r && !flush;
 
   always_comb begin
     s3_op = s3_op_r;
@@ -479,7 +539,7 @@ module tnb_rx
   // Every write routed to the P queue here ends in exactly one push or one drop at S4,
   // in this order, which is how ord numbers them. Reads and completions take the count
   // of writes that passed S3 before them.
-  assign p_count_nxt = p_count_r + ARRIVAL_W'(s3_forward_write);
+  assign p_count_nxt = p_count_r + ARRIVAL_W'(s3_counted);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -494,7 +554,7 @@ module tnb_rx
   logic pipe_body_out;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || flush) begin
       pipe_valid_r <= '0;
     end else begin
       pipe_valid_r <= {pipe_valid_r[DELAY-2:0], take_first || take_body};
@@ -517,7 +577,9 @@ module tnb_rx
   tnb_rx_payload u_payload (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_write         (s3_forward_write),
+      .i_flush         (flush),
+      .i_write         (s3_counted),
+      .i_drop          (s4_dropped),
       .i_completion    (s3_completion),
       .i_hdr           (s3_hdr_r),
       .i_stamp         (p_count_r),
@@ -546,14 +608,23 @@ module tnb_rx
   logic s4_out;
   logic s4_error;
   logic s4_push;
+  logic s4_cont;  // window traffic handled at ingress by containment
   logic [COST_W-1:0] s4_cost;
 
+  // A function reset discards the TLP in S4 without a response. A write counted at S3
+  // is dropped so that its number retires, and its beats are rolled back.
   assign s4_dw0 = s4_hdr_r[0];
   assign s4_dw1 = s4_hdr_r[1];
-  assign s4_out = s4_valid_r && (s4_done_r || (pipe_body_out && pipe_last_r[DELAY-1]));
+  assign s4_out = s4_valid_r && !flush &&
+      (s4_done_r || (pipe_body_out && pipe_last_r[DELAY-1]));
   assign s4_error = s4_error_r || (pipe_body_out && pipe_error_r[DELAY-1]);
-  assign s4_push = s4_forward_r && !s4_error;
-  assign s4_valid_nxt = s3_valid_r || (s4_valid_r && !s4_out);
+  assign s4_blocked_now = s4_blocked_r || i_epoch;
+  assign s4_counted = s4_forward_r || s4_marker_r;
+  assign s4_dropped = s4_counted && s4_blocked_now;
+  assign s4_push = s4_counted && !s4_error && !s4_blocked_now;
+  assign s4_cont = s4_blocked_now && !s4_error && (s4_counted || s4_read_r);
+  assign s4_valid_nxt = !flush && (s3_valid_r || (s4_valid_r && !s4_out));
+  assign s4_blocked_nxt = s3_valid_r ? (s3_blocked_r || i_epoch) : s4_blocked_now;
 
   // The cost is taken at the MPS of the cycle the read is classified
   assign s4_cost = (mps_bytes(i_cfg_state.mps) == 9'd128) ? s4_cost_small_r : s4_cost_large_r;
@@ -572,13 +643,15 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-      s4_done_r  <= 1'b0;
-      s4_error_r <= 1'b0;
+      s4_valid_r   <= 1'b0;
+      s4_done_r    <= 1'b0;
+      s4_error_r   <= 1'b0;
+      s4_blocked_r <= 1'b0;
     end else begin
-      s4_valid_r <= s4_valid_nxt;
-      s4_done_r  <= s4_done_nxt;
-      s4_error_r <= s4_error_nxt;
+      s4_valid_r   <= s4_valid_nxt;
+      s4_done_r    <= s4_done_nxt;
+      s4_error_r   <= s4_error_nxt;
+      s4_blocked_r <= s4_blocked_nxt;
     end
   end
 
@@ -591,22 +664,25 @@ module tnb_rx
       s4_malformed_r <= s3_malformed_r;
       s4_np_type_r <= s3_np_type_r;
       s4_forward_r <= s3_forward_write;
+      s4_marker_r <= s3_marker;
       s4_read_r <= s3_forward_read;
       s4_completion_r <= s3_completion_r;
-      s4_local_r <= !s3_forward && !s3_completion_r;
+      s4_local_r <= !s3_forward && !s3_completion_r && !s3_peer_r;
       s4_stamp_r <= p_count_r;
       s4_op_r <= s3_op;
       s4_cause_r <= s3_cause;
       s4_non_posted_r <= s3_non_posted_r;
       s4_abort_r <= s3_abort_r;
       s4_dw_valid_r <= s3_dw_valid_r;
-      s4_address_r <= s3_translated;
+      s4_address_r <= s3_peer_r ? {(64 - BAR0_SHIFT)'(0), s3_address[BAR0_SHIFT-1:2]} : s3_translated;
       s4_cost_small_r <= s3_cost_small;
       s4_cost_large_r <= s3_cost_large;
     end
   end
 
   assign o_p_hdr_valid = s4_out && s4_push;
+  assign o_p_hdr.drop = 1'b0;
+  assign o_p_hdr.marker = s4_marker_r;
   assign o_p_hdr.address = s4_address_r;
   assign o_p_hdr.length = s4_dw0.length;
   assign o_p_hdr.first_be = s4_dw1.first_be;
@@ -618,9 +694,11 @@ module tnb_rx
   assign o_p_hdr.ep = s4_dw0.ep;
   assign o_p_hdr.beats = BEATS_W'(length_beats(s4_dw0.length));
 
-  assign o_p_drop = s4_out && s4_forward_r && s4_error;
+  assign o_p_drop = s4_counted && ((s4_out && !s4_push) || (s4_valid_r && flush));
 
+  // A blocked read keeps its place and its cost, and the tag tracker answers it
   assign o_np_valid = s4_out && s4_read_r;
+  assign o_np_desc.answer_only = s4_blocked_now;
   assign o_np_desc.address = s4_address_r;
   assign o_np_desc.length = s4_dw0.length;
   assign o_np_desc.first_be = s4_dw1.first_be;
@@ -644,6 +722,16 @@ module tnb_rx
   assign o_loc_req.dw_valid = s4_dw_valid_r;
   assign o_loc_req.data = s4_data_r;
   assign o_loc_req.table_hit = s4_table_hit_r;
+
+  // CONTAINMENT
+  assign o_drop = s4_out && s4_cont && s4_counted;
+  assign o_cont_hdr_valid = s4_out && s4_cont;
+  assign o_cont_hdr = s4_hdr_r;
+
+  assign o_idle = !skip_r &&
+      !((s0_valid_r && (s0_blocked_r || i_epoch)) || (s1_valid_r && (s1_blocked_r || i_epoch)) ||
+        (s2_valid_r && (s2_blocked_r || i_epoch)) || (s3_valid_r && (s3_blocked_r || i_epoch)) ||
+        (s4_valid_r && s4_blocked_now));
 
   // READY
   logic hold_nxt;
@@ -676,12 +764,13 @@ module tnb_rx
 
   // Reset gates the registered handshakes, so that no beat or grant counts at an edge
   // that resets the pipeline.
-  assign o_rx_tready = tready_r && i_rst_n;
+  assign o_rx_tready = tready_r && i_rst_n && !i_func_reset;
 
   // NON-POSTED GRANT
   tnb_rx_grant u_grant (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_func_reset        (i_func_reset),
       .i_mps               (i_cfg_state.mps),
       .i_all_ones          (i_all_ones),
       .i_classified        (s4_out && s4_np_type_r),
@@ -719,9 +808,14 @@ module tnb_rx
   logic [7:0] tlps_out_r;
   logic commit_open_r;
   logic cpl_clean;  // completion leaves S4 with its Length kept
+  logic cont_drop;  // counted write dropped by containment, without a log
   logic [ARRIVAL_W-1:0] p_outcomes_r;  // pushes and drops of counted writes
+  logic [7:0] tlps_done;
 
   assign cpl_clean = s4_out && s4_completion_r && !s4_error;
+  assign cont_drop = s4_out && s4_dropped && !s4_error;
+  assign tlps_done = flush ? 8'(in_flight) :
+      8'(o_loc_valid) + 8'(o_p_hdr_valid) + 8'(o_np_valid) + 8'(cpl_clean) + 8'(cont_drop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -731,8 +825,7 @@ module tnb_rx
       p_outcomes_r <= '0;
     end else begin
       tlps_in_r <= tlps_in_r + 8'(take_header);
-      tlps_out_r <= tlps_out_r + 8'(o_loc_valid) + 8'(o_p_hdr_valid) + 8'(o_np_valid) +
-          8'(cpl_clean);
+      tlps_out_r <= tlps_out_r + tlps_done;
       commit_open_r <= (commit_open_r || o_pld_commit) && !o_p_hdr_valid;
       p_outcomes_r <= p_outcomes_r + ARRIVAL_W'(o_p_hdr_valid || o_p_drop);
     end
@@ -740,6 +833,10 @@ module tnb_rx
 
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_tready);
+
+  a_ready_low_in_func_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |-> !o_rx_tready && !o_np_grant);
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
@@ -756,7 +853,14 @@ module tnb_rx
         o_cpl_beat_valid,
         o_cpl_abort,
         o_lookup_valid,
-        o_table_valid
+        o_table_valid,
+        o_drop,
+        o_cont_hdr_valid,
+        o_idle,
+        i_func_reset,
+        i_link_reset,
+        i_contained,
+        i_epoch
       }
   ));
 
@@ -783,9 +887,14 @@ module tnb_rx
 
   a_beat_only_in_kept_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pld_valid |-> (s3_valid_r && s3_window_r && s3_posted_write_r && i_seg_valid &&
-                       i_rid_ok && i_far_master_enable) ||
-                      (s4_valid_r && s4_forward_r && !s4_done_r && !s4_error_r));
+      o_pld_valid |-> !flush && ((s3_valid_r && s3_window_r && s3_posted_write_r && i_seg_valid &&
+                                  i_rid_ok && i_far_master_enable) ||
+                                 (s4_valid_r && s4_counted && !s4_error_r && !s4_dropped)));
+
+  // A counted write leaves S4 in the cycle of its commit, so a drop never meets a
+  // committed payload
+  a_commit_with_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_commit |-> o_p_hdr_valid);
 
   a_no_beat_with_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_abort |-> !o_pld_valid);
@@ -807,15 +916,16 @@ module tnb_rx
 
   a_one_output_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_loc_valid, o_p_hdr_valid, o_np_valid, cpl_clean}
+      {o_loc_valid, o_p_hdr_valid, o_np_valid, cpl_clean, cont_drop}
   ));
 
-  a_drop_is_logged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_drop |-> o_loc_valid);
+  a_drop_has_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p_drop |-> o_loc_valid || o_drop || flush);
 
   a_push_or_drop_per_counted_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ARRIVAL_W'(p_count_r - p_outcomes_r) == ARRIVAL_W'(s4_valid_r && s4_forward_r));
+      ARRIVAL_W'(p_count_r - p_outcomes_r) == ARRIVAL_W'(s4_valid_r && s4_counted));
 
   a_forwarded_read_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -838,6 +948,76 @@ module tnb_rx
 
   a_one_xlat_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lookup_valid && o_table_valid));
+
+  // Function and link reset
+  a_link_reset_in_func_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_reset |-> i_func_reset);
+
+  a_func_reset_discards :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |-> !o_p_hdr_valid && !o_np_valid && !o_loc_valid && !o_cpl_valid &&
+                       !o_cpl_beat_valid && !o_pld_valid && !o_drop && !o_cont_hdr_valid &&
+                       !o_lookup_valid && !o_table_valid);
+
+  a_func_reset_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |=> in_flight == '0 && pipe_valid_r == '0 && !body_r);
+
+  a_link_reset_clears_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_reset |=> !skip_r);
+
+  a_skip_only_after_func_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(skip_r) |-> $past(i_func_reset) && !$past(i_link_reset));
+
+  a_skip_takes_no_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip_r |-> !take_header && !take_first && !take_body && !s0_valid_r);
+
+  // Containment
+  a_contained_header_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_header && (i_contained || i_epoch) && !flush |=> s0_blocked_r);
+
+  a_epoch_blocks_pipeline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch |=> (!s0_valid_r || s0_blocked_r) && (!s1_valid_r || s1_blocked_r) &&
+                  (!s2_valid_r || s2_blocked_r) && (!s3_valid_r || s3_blocked_r) &&
+                  (!s4_valid_r || s4_blocked_r));
+
+  a_blocked_write_not_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p_hdr_valid |-> !s4_blocked_r && !i_epoch);
+
+  a_blocked_read_answer_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_np_valid |-> o_np_desc.answer_only == (s4_blocked_r || i_epoch));
+
+  a_drop_retires_number :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop |-> o_p_drop && o_cont_hdr_valid && !o_loc_valid && !o_p_hdr_valid);
+
+  a_cont_hdr_for_window_traffic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cont_hdr_valid |-> o_drop || (o_np_valid && o_np_desc.answer_only));
+
+  a_idle_means_nothing_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !skip_r && !(s4_valid_r && s4_blocked_r) && !(s0_valid_r && s0_blocked_r));
+
+  // Markers
+  a_marker_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p_hdr_valid && o_p_hdr.marker |-> (o_p_hdr.length == LENGTH_W'(1) ||
+                                           o_p_hdr.length == LENGTH_W'(2)) &&
+                                          o_p_hdr.beats == BEATS_W'(1) &&
+                                          o_p_hdr.address[63:BAR0_SHIFT] == '0 &&
+                                          !o_p_hdr.ep && !o_p_hdr.drop);
+
+  a_marker_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r |-> !(s4_marker_r && (s4_forward_r || s4_read_r || s4_local_r ||
+                                       s4_completion_r)));
 `endif
 
 endmodule

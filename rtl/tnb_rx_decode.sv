@@ -16,6 +16,7 @@ module tnb_rx_decode
     output logic                       o_np_type,       // request type that expects a completion
     output logic                       o_posted_write,  // memory write
     output logic                       o_bar0,          // BAR0 access offered to xlat
+    output logic                       o_peer,          // BAR0 write with a peer DW, a marker
     output logic                       o_window,        // window hit, routed after the lookup
     output logic                       o_completion,    // completion for the tag tracker
     output logic                       o_window_sel,
@@ -127,11 +128,29 @@ module tnb_rx_decode
   assign o_seg_index = win0_hit ? i_address[SEG_SHIFT_W0+:SEG_IDX_W] :
       i_address[SEG_SHIFT_W1+:SEG_IDX_W];
 
+  // PEER REGISTERS
+  // A BAR0 write that cfg would apply becomes a marker when any of its DWs is PEER_DB_SET
+  // or a PEER_SPAD register, whatever its byte enables.
+  function automatic logic is_peer_dw(input logic [BAR0_DW_W-1:0] dw);
+    return (dw == BAR0_PEER_DB_DW) ||
+        (dw[BAR0_DW_W-1:4] == BAR0_PEER_SPAD_DW[BAR0_DW_W-1:4]);
+  endfunction
+
+  logic [BAR0_DW_W-1:0] first_dw;
+  logic [BAR0_DW_W-1:0] second_dw;
+  logic                 peer_hit;
+
+  assign first_dw = i_address[BAR0_SHIFT-1:2];
+  assign second_dw = first_dw + 1'b1;
+  assign peer_hit = (o_dw_valid[0] && is_peer_dw(first_dw)) ||
+      (o_dw_valid[1] && is_peer_dw(second_dw));
+
   // ROUTE
   always_comb begin
     o_op = LOC_REFUSE;
     o_cause = CAUSE_NONE;
     o_bar0 = 1'b0;
+    o_peer = 1'b0;
     o_window = 1'b0;
     o_completion = 1'b0;
     o_abort = 1'b0;
@@ -160,6 +179,9 @@ module tnb_rx_decode
         o_abort = !has_data;
       end else if (has_data && dw0.ep) begin
         o_cause = CAUSE_POISONED;
+      end else if (has_data && peer_hit) begin
+        o_op   = LOC_BAR0_WRITE;
+        o_peer = 1'b1;
       end else begin
         o_op   = has_data ? LOC_BAR0_WRITE : LOC_BAR0_READ;
         o_bar0 = 1'b1;
@@ -200,7 +222,6 @@ module tnb_rx_decode
     cfg_dw2.register_dw,
     cfg_dw2.reserved_lo,
     i_hdr[3],
-    i_address[BAR0_SHIFT-1:PAGE_DW_W+2],
     i_address[1:0],
     i_cfg_state.bar2_base[WIN0_SHIFT-1:0],
     i_cfg_state.bar4_base[WIN1_SHIFT-1:0],
@@ -209,7 +230,9 @@ module tnb_rx_decode
     i_cfg_state.ext_tag,
     i_cfg_state.ro_enable,
     i_cfg_state.ns_enable,
-    i_cfg_state.id
+    i_cfg_state.id,
+    i_cfg_state.msix_enable,
+    i_cfg_state.msix_mask
   };
 
   // ASSERTIONS
@@ -221,8 +244,13 @@ module tnb_rx_decode
 
   a_one_destination :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
-      {o_bar0, o_window, o_completion}
+      {o_bar0, o_peer, o_window, o_completion}
   ));
+
+  a_peer_is_bar0_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && o_peer |-> kind_mem && has_data && !dw0.ep && !o_malformed && bar0_hit &&
+                            i_cfg_state.mem_enable && o_dw_valid[0] && o_op == LOC_BAR0_WRITE);
 
   a_completion_well_formed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

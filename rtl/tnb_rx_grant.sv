@@ -4,6 +4,7 @@ module tnb_rx_grant
 (
     input  logic              i_clk,
     input  logic              i_rst_n,
+    input  logic              i_func_reset,          // own side in function reset
     input  logic [       2:0] i_mps,                 // own side's MPS code
     input  logic              i_all_ones,            // own side's CONT_CTRL.ALL_ONES
     input  logic              i_classified,          // a non-posted TLP leaves S4
@@ -30,6 +31,8 @@ module tnb_rx_grant
   endfunction
 
   // FREE ENTRIES
+  logic [  GRANT_W-1:0] unclassified_r;
+  logic [  GRANT_W-1:0] unclassified_nxt;
   logic [NP_FREE_W-1:0] np_free_r;
   logic [NP_FREE_W-1:0] np_free_nxt;
   logic [  GRANT_W-1:0] loc_free_r;
@@ -45,12 +48,20 @@ module tnb_rx_grant
   assign np_return = i_classified && !i_forwarded;
   assign loc_return = i_classified && (i_forwarded || i_malformed);
 
-  assign give = (np_free_r != '0) && (loc_free_r != '0) && (!i_all_ones || budget_ok);
+  assign give = !i_func_reset && (np_free_r != '0) && (loc_free_r != '0) &&
+      (!i_all_ones || budget_ok);
+
+  // A function reset discards every TLP in the pipeline and the controller forgets its
+  // unused grants, so each unclassified grant hands back both of its entries. ord and cfg
+  // keep returning the entries they drop, so the counts themselves are not reset.
+  logic [GRANT_W-1:0] taken_back;
+
+  assign taken_back = i_func_reset ? unclassified_r : '0;
 
   assign np_free_nxt = np_free_r - NP_FREE_W'(give) + NP_FREE_W'(i_np_release) +
-      NP_FREE_W'(np_return);
+      NP_FREE_W'(np_return) + NP_FREE_W'(taken_back);
   assign loc_free_nxt = loc_free_r - GRANT_W'(give) + GRANT_W'(i_loc_release) +
-      GRANT_W'(loc_return);
+      GRANT_W'(loc_return) + taken_back;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,7 +75,7 @@ module tnb_rx_grant
     end
   end
 
-  assign o_np_grant = grant_r && i_rst_n;
+  assign o_np_grant = grant_r && i_rst_n && !i_func_reset;
 
   // ANSWER COST
   // The total holds the cost of every read forwarded and not yet let go, and a grant whose
@@ -73,8 +84,6 @@ module tnb_rx_grant
   logic               small_mps;
   logic [TOTAL_W-1:0] total_r;
   logic [TOTAL_W-1:0] total_nxt;
-  logic [GRANT_W-1:0] unclassified_r;
-  logic [GRANT_W-1:0] unclassified_nxt;
 
   assign small_mps = (mps_bytes(i_mps) == 9'd128);
 
@@ -82,8 +91,10 @@ module tnb_rx_grant
       (i_cost_release_valid ? TOTAL_W'(i_cost_release) : '0);
   assign unclassified_nxt = unclassified_r + GRANT_W'(give) - GRANT_W'(i_classified);
 
+  // Reads of this side never hand their cost back after a function reset, so the total
+  // starts again from zero
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_func_reset) begin
       total_r        <= '0;
       unclassified_r <= '0;
     end else begin
@@ -119,7 +130,7 @@ module tnb_rx_grant
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_func_reset) begin
       committed_r  <= '0;
       fits_r       <= '0;
       given_r      <= '0;
@@ -148,7 +159,7 @@ module tnb_rx_grant
   assign sva_committed = total_r + TOTAL_W'(unclassified_r) * sva_worst;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_func_reset) begin
       sva_reads_r <= '0;
     end else begin
       sva_reads_r <= sva_reads_r + TOTAL_W'(i_classified && i_forwarded) -
@@ -158,6 +169,22 @@ module tnb_rx_grant
 
   a_grant_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_np_grant);
+
+  a_grant_quiet_in_func_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_func_reset |-> !o_np_grant && !give);
+
+  a_nothing_classified_in_func_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_func_reset |-> !i_classified);
+
+  a_func_reset_clears_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |=> total_r == '0 && unclassified_r == '0 && !grant_r);
+
+  // Every free or reserved entry is counted once, so the take-back cannot overflow
+  a_take_back_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |-> 32'(np_free_r) + 32'(unclassified_r) <= NP_DEPTH &&
+                       32'(loc_free_r) + 32'(unclassified_r) <= LOCAL_CPL_DEPTH);
 
   a_np_free_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) np_free_r <= NP_FREE_W'(NP_DEPTH));
@@ -171,7 +198,15 @@ module tnb_rx_grant
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_classified, i_np_release, i_loc_release, i_cost_release_valid, i_all_ones, o_np_grant}
+      {
+        i_func_reset,
+        i_classified,
+        i_np_release,
+        i_loc_release,
+        i_cost_release_valid,
+        i_all_ones,
+        o_np_grant
+      }
   ));
 
   a_cost_known :
@@ -195,11 +230,11 @@ module tnb_rx_grant
   // No release without an add, and the total never goes below zero
   a_release_after_add :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cost_release_valid |-> sva_reads_r != '0);
+      i_cost_release_valid && !i_func_reset |-> sva_reads_r != '0);
 
   a_total_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cost_release_valid |-> TOTAL_W'(i_cost_release) <= total_r);
+      i_cost_release_valid && !i_func_reset |-> TOTAL_W'(i_cost_release) <= total_r);
 
   a_total_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) total_r <= TOTAL_W'(TOTAL_MAX));

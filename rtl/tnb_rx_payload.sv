@@ -4,7 +4,9 @@ module tnb_rx_payload
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_flush,           // function reset, the pipeline is discarded
     input  logic                     i_write,           // posted write routed to the P queue in S3
+    input  logic                     i_drop,            // the write in S4 is dropped at its end
     input  logic                     i_completion,      // completion header in S3
     input  tlp_hdr_t                 i_hdr,
     input  logic     [ARRIVAL_W-1:0] i_stamp,
@@ -30,9 +32,14 @@ module tnb_rx_payload
   // ROUTE
   // The first beat meets its header in S3, and later beats belong to the TLP held in
   // S4. The beat that breaks the Length is replaced by the abort, and the beats after
-  // it are dropped.
+  // it are dropped. The last beat of a write that is dropped in S4 is replaced by the
+  // abort too.
   logic write_active_r;  // kept write between its first and last beat
   logic write_active_nxt;
+  logic held_r;  // one-beat write, its beat waits for the header in S4
+  logic [DATA_W-1:0] held_data_r;
+  logic write_single;
+  logic held_write;
   logic cpl_active_r;  // completion between its first and last beat
   logic cpl_active_nxt;
   logic write_first;
@@ -42,21 +49,31 @@ module tnb_rx_payload
   logic beat_end;
 
   assign write_first = i_first && i_write && !i_error;
-  assign write_body = i_body && write_active_r && !i_error;
+  assign write_body = i_body && write_active_r && !i_error && !(i_last && i_drop) && !i_flush;
   assign cpl_first = i_first && i_completion && !i_error;
-  assign cpl_body = i_body && cpl_active_r && !i_error;
+  assign cpl_body = i_body && cpl_active_r && !i_error && !i_flush;
   assign beat_end = i_body && (i_last || i_error);
+
+  // A write of one beat would be committed in S3, a cycle before its header leaves S4.
+  // Its beat is held for that cycle, so that containment or a function reset in between
+  // can still drop the write whole.
+  assign write_single = write_first && i_last;
+  assign held_write = held_r && !i_drop && !i_flush;
 
   always_comb begin
     write_active_nxt = write_active_r;
-    if (write_first) begin
+    if (i_flush) begin
+      write_active_nxt = 1'b0;
+    end else if (write_first) begin
       write_active_nxt = !i_last;
     end else if (beat_end) begin
       write_active_nxt = 1'b0;
     end
 
     cpl_active_nxt = cpl_active_r;
-    if (cpl_first) begin
+    if (i_flush) begin
+      cpl_active_nxt = 1'b0;
+    end else if (cpl_first) begin
       cpl_active_nxt = !i_last;
     end else if (beat_end) begin
       cpl_active_nxt = 1'b0;
@@ -67,26 +84,38 @@ module tnb_rx_payload
     if (!i_rst_n) begin
       write_active_r <= 1'b0;
       cpl_active_r   <= 1'b0;
+      held_r         <= 1'b0;
     end else begin
       write_active_r <= write_active_nxt;
       cpl_active_r   <= cpl_active_nxt;
+      held_r         <= write_single && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_single) begin
+      held_data_r <= i_data;
     end
   end
 
   // PAYLOAD FIFO
-  assign o_pld_valid = write_first || write_body;
-  assign o_pld_data = i_data;
-  assign o_pld_commit = o_pld_valid && i_last;
-  assign o_pld_abort = i_body && write_active_r && i_error;
+  // A function reset rolls back the beats of the write it interrupts.
+  assign o_pld_valid = (write_first && !i_last) || write_body || held_write;
+  assign o_pld_data = held_r ? held_data_r : i_data;
+  assign o_pld_commit = o_pld_valid && (held_r || i_last);
+  assign o_pld_abort = write_active_r &&
+      (i_flush || (i_body && (i_error || (i_last && i_drop))));
 
   // TAG TRACKER
+  // A completion whose header went to the tag tracker and whose beats a function reset
+  // cut off is ended like a Length mismatch.
   assign o_cpl_valid = i_completion;
   assign o_cpl_hdr = i_hdr;
   assign o_cpl_stamp = i_stamp;
   assign o_cpl_beat_valid = cpl_first || cpl_body;
   assign o_cpl_beat_data = i_data;
   assign o_cpl_beat_last = o_cpl_beat_valid && i_last;
-  assign o_cpl_abort = i_body && cpl_active_r && i_error;
+  assign o_cpl_abort = cpl_active_r && (i_flush || (i_body && i_error));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -115,6 +144,42 @@ module tnb_rx_payload
   a_one_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_write && i_completion) && !(write_active_r && cpl_active_r));
+
+  // The beat after a one-beat write's only beat belongs to no TLP yet, so the held beat
+  // never meets another
+  a_held_beat_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r |-> !i_first && !i_body && !write_active_r && !i_write);
+
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |-> !i_write && !i_completion && !o_pld_valid && !o_cpl_beat_valid);
+
+  a_flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |=> !write_active_r && !cpl_active_r && !held_r);
+
+  // Every completion header with payload is ended by its last beat or by an abort
+  logic cpl_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_open_r <= 1'b0;
+    end else begin
+      cpl_open_r <= (cpl_open_r || (o_cpl_valid && i_has_pld)) && !o_cpl_beat_last &&
+          !o_cpl_abort;
+    end
+  end
+
+  a_completion_ended_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |-> !cpl_open_r);
+
+  a_completion_ended_by_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !cpl_open_r);
+
+  a_commit_ends_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pld_commit |-> !o_pld_abort && (held_r || write_active_r || write_first));
 
   a_first_beat_with_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
