@@ -37,7 +37,7 @@ All TLPs of one RX stream travel one pipeline in arrival order, whether they are
      - segment SRAM read, VALID bit, requester-ID CAM. BAR0 table reads and writes.
    * - S3
      - rx
-     - address substitution and final route. The first payload beat is written into the payload FIFO in this cycle.
+     - address substitution and final route. The first payload beat is written into the payload FIFO in this cycle, except for a one-beat write, whose beat is held one more cycle so that it is committed together with its header push in S4.
    * - S4
      - rx
      - header leaves for ord (posted window write, after its last payload beat is stored) or for cfg (everything answered locally).
