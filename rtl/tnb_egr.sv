@@ -54,7 +54,27 @@ module tnb_egr
     input  logic                       i_msg_valid,
     input  loc_tlp_t                   i_msg_tlp,
     output logic                       o_msg_pop,
-    output logic                       o_msg_started
+    output logic                       o_msg_started,
+    input  logic                       i_msix_valid,
+    input  loc_tlp_t                   i_msix_tlp,
+    output logic                       o_msix_pop,
+    output logic                       o_msix_started,
+    output logic                       o_cpl_started,
+    input  logic                       i_link_reset,        // link down or hot reset, level
+    input  logic                       i_func_reset,
+    input  logic                       i_event,
+    input  logic                       i_fail,              // this side failed in the event
+    input  logic                       i_fail_link,         // by link down or hot reset
+    input  logic       [STALL_US_W-1:0] i_stall_timeout_us,
+    input  logic                       i_us_tick,
+    output logic                       o_stall,
+    output logic                       o_drop,
+    output logic                       o_np_head_issued,
+    output logic                       o_marker_valid,
+    output logic       [ BAR0_DW_W-1:0] o_marker_dw,
+    output logic       [           1:0] o_marker_dw_en,
+    output logic       [          63:0] o_marker_data,
+    output logic                       o_idle
 );
 
   // SOURCES
@@ -62,14 +82,15 @@ module tnb_egr
   // takes the head into its own two-entry stage and offers the oldest entry, except that a read
   // leaves the NP queue only with its last piece. Posted writes and forwarded completions read
   // their payload from a FIFO, and the others carry it in the stage.
-  localparam int SOURCES = 5;
+  localparam int SOURCES = 6;
   localparam int SOURCE_W = $clog2(SOURCES);
   localparam int SRC_POSTED = 0;
   localparam int SRC_READ = 1;
   localparam int SRC_COMPLETION = 2;
   localparam int SRC_FORWARDED = 3;
   localparam int SRC_MESSAGE = 4;
-  localparam fc_class_e SOURCE_CLASS[SOURCES] = '{FC_P, FC_NP, FC_CPL, FC_CPL, FC_P};
+  localparam int SRC_MSIX = 5;
+  localparam fc_class_e SOURCE_CLASS[SOURCES] = '{FC_P, FC_NP, FC_CPL, FC_CPL, FC_P, FC_P};
   localparam logic [SOURCES-1:0] SOURCE_FIFO = SOURCES'((1 << SRC_POSTED) | (1 << SRC_FORWARDED));
   localparam int CLASSES = FC_CLASSES;
   localparam int INLINE_W = 64;
@@ -86,6 +107,32 @@ module tnb_egr
     return keep;
   endfunction
 
+  // CONTAINMENT CONTROL
+  // No TLP is granted in the event cycle and the next, so every source and every unit that marks
+  // its queues on the event sees the same set of granted TLPs. A TLP granted before the event is
+  // sent, unless this side failed by link, in which case the TLP on the port is cut and the chosen
+  // one is discarded.
+  logic event_d_r;
+  logic fail_event;
+  logic link_cut;
+  logic grant_block;
+  logic local_flush;
+  logic posted_free;
+  logic forwarded_free;
+
+  assign fail_event = i_event && i_fail;
+  assign link_cut = i_link_reset || (fail_event && i_fail_link);
+  assign grant_block = i_event || event_d_r || i_func_reset || i_link_reset;
+  assign local_flush = fail_event || i_func_reset || i_link_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_d_r <= 1'b0;
+    end else begin
+      event_d_r <= i_event;
+    end
+  end
+
   // STAGED SOURCES
   logic       [ SOURCES-1:0]               stage_valid;
   tlp_hdr_t                                stage_hdr       [SOURCES];
@@ -98,7 +145,22 @@ module tnb_egr
   logic       [ SOURCES-1:0][LENGTH_W-1:0] need_dw_granted;
   logic       [ SOURCES-1:0]               grant;
   logic       [ SOURCES-1:0]               pop;
+  logic       [ SOURCES-1:0]               advance;
   npt_issue_t                              read_issue;
+  logic                                    posted_pld_pop;
+  logic                                    posted_drop_retire;
+  logic                                    posted_drop;
+  logic                                    posted_advance;
+  logic                                    posted_empty;
+  logic                                    read_empty;
+  logic                                    forwarded_empty;
+  logic                                    forwarded_discard;
+  logic                                    unused_completion_discard;
+  logic                                    unused_completion_empty;
+  logic                                    unused_message_discard;
+  logic                                    unused_message_empty;
+  logic                                    unused_msix_discard;
+  logic                                    unused_msix_empty;
 
   tnb_egr_post u_post (
       .i_clk            (i_clk),
@@ -107,6 +169,20 @@ module tnb_egr
       .i_valid          (i_p_valid),
       .i_desc           (i_p_desc),
       .o_pop            (pop[SRC_POSTED]),
+      .i_event          (i_event),
+      .i_fail           (i_fail),
+      .i_pld_valid      (i_pld_valid),
+      .i_pld_data       (i_pld_data[63:0]),
+      .i_pld_free       (posted_free),
+      .o_pld_pop        (posted_pld_pop),
+      .o_retire         (posted_drop_retire),
+      .o_drop           (posted_drop),
+      .o_marker_valid   (o_marker_valid),
+      .o_marker_dw      (o_marker_dw),
+      .o_marker_dw_en   (o_marker_dw_en),
+      .o_marker_data    (o_marker_data),
+      .o_empty          (posted_empty),
+      .o_advance        (posted_advance),
       .i_grant          (grant[SRC_POSTED]),
       .o_stage_valid    (stage_valid[SRC_POSTED]),
       .o_stage_hdr      (stage_hdr[SRC_POSTED]),
@@ -128,6 +204,10 @@ module tnb_egr
       .i_desc           (i_np_desc),
       .o_pop            (pop[SRC_READ]),
       .i_abandon        (i_np_abandon),
+      .i_event          (i_event),
+      .i_hold           (i_event || event_d_r),
+      .o_head_issued    (o_np_head_issued),
+      .o_empty          (read_empty),
       .i_grant          (grant[SRC_READ]),
       .o_stage_valid    (stage_valid[SRC_READ]),
       .o_stage_hdr      (stage_hdr[SRC_READ]),
@@ -153,6 +233,11 @@ module tnb_egr
       .i_last_dw        ('0),
       .o_pop            (pop[SRC_COMPLETION]),
       .i_grant          (grant[SRC_COMPLETION]),
+      .i_flush          (local_flush),
+      .i_pld_valid      (1'b0),
+      .i_pld_free       (1'b0),
+      .o_pld_discard    (unused_completion_discard),
+      .o_empty          (unused_completion_empty),
       .o_stage_valid    (stage_valid[SRC_COMPLETION]),
       .o_stage_hdr      (stage_hdr[SRC_COMPLETION]),
       .o_stage_4dw      (stage_4dw[SRC_COMPLETION]),
@@ -175,6 +260,11 @@ module tnb_egr
       .i_last_dw        (i_fcpl_last_dw),
       .o_pop            (pop[SRC_FORWARDED]),
       .i_grant          (grant[SRC_FORWARDED]),
+      .i_flush          (local_flush),
+      .i_pld_valid      (i_fcpl_pld_valid),
+      .i_pld_free       (forwarded_free),
+      .o_pld_discard    (forwarded_discard),
+      .o_empty          (forwarded_empty),
       .o_stage_valid    (stage_valid[SRC_FORWARDED]),
       .o_stage_hdr      (stage_hdr[SRC_FORWARDED]),
       .o_stage_4dw      (stage_4dw[SRC_FORWARDED]),
@@ -197,6 +287,11 @@ module tnb_egr
       .i_last_dw        ('0),
       .o_pop            (pop[SRC_MESSAGE]),
       .i_grant          (grant[SRC_MESSAGE]),
+      .i_flush          (local_flush),
+      .i_pld_valid      (1'b0),
+      .i_pld_free       (1'b0),
+      .o_pld_discard    (unused_message_discard),
+      .o_empty          (unused_message_empty),
       .o_stage_valid    (stage_valid[SRC_MESSAGE]),
       .o_stage_hdr      (stage_hdr[SRC_MESSAGE]),
       .o_stage_4dw      (stage_4dw[SRC_MESSAGE]),
@@ -205,6 +300,33 @@ module tnb_egr
       .o_stage_data     (stage_data[SRC_MESSAGE]),
       .o_need_dw        (need_dw[SRC_MESSAGE]),
       .o_need_dw_granted(need_dw_granted[SRC_MESSAGE])
+  );
+
+  tnb_egr_queue #(
+      .INLINE(1'b1)
+  ) u_msix (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (i_msix_valid),
+      .i_hdr            (i_msix_tlp.hdr),
+      .i_data           (i_msix_tlp.data),
+      .i_beats          ('0),
+      .i_last_dw        ('0),
+      .o_pop            (pop[SRC_MSIX]),
+      .i_grant          (grant[SRC_MSIX]),
+      .i_flush          (local_flush),
+      .i_pld_valid      (1'b0),
+      .i_pld_free       (1'b0),
+      .o_pld_discard    (unused_msix_discard),
+      .o_empty          (unused_msix_empty),
+      .o_stage_valid    (stage_valid[SRC_MSIX]),
+      .o_stage_hdr      (stage_hdr[SRC_MSIX]),
+      .o_stage_4dw      (stage_4dw[SRC_MSIX]),
+      .o_stage_beats    (stage_beats[SRC_MSIX]),
+      .o_stage_last_dw  (stage_last_dw[SRC_MSIX]),
+      .o_stage_data     (stage_data[SRC_MSIX]),
+      .o_need_dw        (need_dw[SRC_MSIX]),
+      .o_need_dw_granted(need_dw_granted[SRC_MSIX])
   );
 
   // CREDIT GATE
@@ -242,6 +364,7 @@ module tnb_egr
       .i_need_dw        (need_dw),
       .i_need_dw_granted(need_dw_granted),
       .i_grant          (grant),
+      .i_advance        (advance),
       .o_ok             (credit_ok)
   );
 
@@ -268,6 +391,8 @@ module tnb_egr
   logic                    sel_retire_nxt;
   logic     [INLINE_W-1:0] sel_data_r;
   logic     [INLINE_W-1:0] sel_data_nxt;
+  logic                    sel_discard_r;  // chosen before a link failure, never sent
+  logic                    sel_discard_nxt;
 
   logic                    act_valid_r;
   logic                    act_valid_nxt;
@@ -281,6 +406,8 @@ module tnb_egr
   logic     [ BEAT_DW-1:0] act_last_dw_nxt;
   logic     [INLINE_W-1:0] act_data_r;
   logic     [INLINE_W-1:0] act_data_nxt;
+  logic                    act_discard_r;  // beats popped and thrown away
+  logic                    act_discard_nxt;
 
   logic                    out_valid_r;
   logic                    out_valid_nxt;
@@ -304,8 +431,10 @@ module tnb_egr
   logic                    load;
   logic                    act_ready;
   logic                    sel_ready;
+  logic                    payload_step;
   logic                    payload_load;
   logic                    header_load;
+  logic                    discard_move;
   logic                    sel_free;
   logic                    rest_done;
   logic                    decide;
@@ -313,8 +442,11 @@ module tnb_egr
   assign load = !out_valid_r || i_tx_tready;
   assign act_ready = act_inline_r || (act_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
   assign sel_ready = sel_inline_r || (sel_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
-  assign payload_load = load && act_valid_r && act_ready;
-  assign header_load = load && !act_valid_r && sel_valid_r && sel_ready;
+  assign payload_step = act_valid_r && act_ready && (load || act_discard_r);
+  assign payload_load = payload_step && !act_discard_r;
+  assign header_load = load && !act_valid_r && sel_valid_r && sel_ready && !sel_discard_r &&
+      !link_cut;
+  assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r;
 
   // The next TLP is decided once nothing is left to load of the current one after this cycle,
   // which is while its second-to-last beat is on the port, or every cycle for one-beat TLPs.
@@ -340,7 +472,9 @@ module tnb_egr
     end
     candidates = (request_after != '0) ? request_after : request;
     pick = candidates & (~candidates + 1'b1);
-    grant = decide ? pick : '0;
+    grant = (decide && !grant_block) ? pick : '0;
+    advance = grant;
+    advance[SRC_POSTED] = grant[SRC_POSTED] || posted_advance;
   end
 
   // SELECTED TLP
@@ -356,10 +490,16 @@ module tnb_egr
     sel_source_nxt  = sel_source_r;
     sel_retire_nxt  = sel_retire_r;
     sel_data_nxt    = sel_data_r;
+    sel_discard_nxt = sel_discard_r;
     last_grant_nxt  = last_grant_r;
 
-    if (header_load) begin
-      sel_valid_nxt = 1'b0;
+    if (header_load || discard_move) begin
+      sel_valid_nxt   = 1'b0;
+      sel_discard_nxt = 1'b0;
+    end
+
+    if (fail_event && i_fail_link && sel_valid_r) begin
+      sel_discard_nxt = 1'b1;
     end
 
     for (int s = 0; s < SOURCES; s++) begin
@@ -391,6 +531,7 @@ module tnb_egr
     act_fcpl_nxt    = act_fcpl_r;
     act_last_dw_nxt = act_last_dw_r;
     act_data_nxt    = act_data_r;
+    act_discard_nxt = act_discard_r;
 
     out_valid_nxt   = out_valid_r;
     out_data_nxt    = out_data_r;
@@ -400,10 +541,20 @@ module tnb_egr
     out_source_nxt  = out_source_r;
     out_retire_nxt  = out_retire_r;
 
-    if (payload_load) begin
-      act_left_nxt = act_left_r - 1'b1;
+    if (payload_step) begin
+      act_left_nxt  = act_left_r - 1'b1;
       act_valid_nxt = (act_left_r != BEATS_W'(1));
+    end
 
+    if (discard_move) begin
+      act_valid_nxt   = (sel_beats_r != '0);
+      act_left_nxt    = sel_beats_r;
+      act_inline_nxt  = sel_inline_r;
+      act_fcpl_nxt    = sel_fcpl_r;
+      act_discard_nxt = 1'b1;
+    end
+
+    if (payload_load) begin
       out_valid_nxt = 1'b1;
       out_data_nxt = act_inline_r ? DATA_W'(act_data_r) : act_fcpl_r ? i_fcpl_pld_data : i_pld_data;
       out_keep_nxt = (act_left_r == BEATS_W'(1)) ? dw_keep(act_last_dw_r) : '1;
@@ -416,6 +567,7 @@ module tnb_egr
       act_fcpl_nxt    = sel_fcpl_r;
       act_last_dw_nxt = sel_last_dw_r;
       act_data_nxt    = sel_data_r;
+      act_discard_nxt = 1'b0;
 
       out_valid_nxt   = 1'b1;
       out_data_nxt    = DATA_W'(sel_hdr_r);
@@ -427,6 +579,17 @@ module tnb_egr
     end else if (load) begin
       out_valid_nxt  = 1'b0;
       out_header_nxt = 1'b0;
+    end
+
+    // A link failure cuts the TLP on the port and throws away the rest of its payload
+    if (link_cut) begin
+      out_valid_nxt   = 1'b0;
+      out_header_nxt  = 1'b0;
+      act_discard_nxt = 1'b1;
+    end
+
+    if (!act_valid_nxt) begin
+      act_discard_nxt = 1'b0;
     end
   end
 
@@ -440,6 +603,8 @@ module tnb_egr
       act_left_r   <= '0;
       act_inline_r <= 1'b0;
       act_fcpl_r   <= 1'b0;
+      act_discard_r <= 1'b0;
+      sel_discard_r <= 1'b0;
       out_valid_r  <= 1'b0;
       out_last_r   <= 1'b0;
       out_header_r <= 1'b0;
@@ -455,6 +620,8 @@ module tnb_egr
       act_left_r   <= act_left_nxt;
       act_inline_r <= act_inline_nxt;
       act_fcpl_r   <= act_fcpl_nxt;
+      act_discard_r <= act_discard_nxt;
+      sel_discard_r <= sel_discard_nxt;
       out_valid_r  <= out_valid_nxt;
       out_last_r   <= out_last_nxt;
       out_header_r <= out_header_nxt;
@@ -478,14 +645,35 @@ module tnb_egr
   end
 
   // STARTED HEADERS
+  // Nothing leaves while the link is down or in hot reset. A posted write whose header is cut or
+  // whose chosen TLP is discarded has not started, so it retires as a drop.
+  logic tx_valid;
   logic started;
+  logic started_retire;
+  logic cut_retire;
+  logic discard_retire;
 
-  assign started          = out_valid_r && i_tx_tready && out_header_r;
-  assign o_p_retire       = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign tx_valid         = out_valid_r && !i_link_reset;
+  assign started          = tx_valid && i_tx_tready && out_header_r;
+  assign started_retire   = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign cut_retire       = link_cut && out_valid_r && out_header_r && !started &&
+      (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign discard_retire   = discard_move && (sel_source_r == SOURCE_W'(SRC_POSTED)) && sel_retire_r;
+  assign o_p_retire       = started_retire || cut_retire || discard_retire || posted_drop_retire;
+  assign o_drop           = cut_retire || discard_retire || posted_drop;
   assign o_np_started     = started && (out_source_r == SOURCE_W'(SRC_READ));
   assign o_np_started_tag = out_data_r[TAG_LSB+:TAG_W];
   assign o_fcpl_started   = started && (out_source_r == SOURCE_W'(SRC_FORWARDED));
   assign o_msg_started    = started && (out_source_r == SOURCE_W'(SRC_MESSAGE));
+  assign o_cpl_started    = started && (out_source_r == SOURCE_W'(SRC_COMPLETION));
+  assign o_msix_started   = started && (out_source_r == SOURCE_W'(SRC_MSIX));
+
+  // PAYLOAD OWNERSHIP
+  // Beats of dropped entries are popped only once the TLPs chosen before them hold no FIFO beat.
+  assign posted_free = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
+      !(act_valid_r && !act_inline_r && !act_fcpl_r);
+  assign forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
+      !(act_valid_r && !act_inline_r && act_fcpl_r);
 
   // POPS AND ISSUE
   assign o_p_pop          = pop[SRC_POSTED];
@@ -493,15 +681,43 @@ module tnb_egr
   assign o_cpl_pop        = pop[SRC_COMPLETION];
   assign o_fcpl_pop       = pop[SRC_FORWARDED];
   assign o_msg_pop        = pop[SRC_MESSAGE];
-  assign o_pld_pop        = payload_load && !act_inline_r && !act_fcpl_r;
-  assign o_fcpl_pld_pop   = payload_load && !act_inline_r && act_fcpl_r;
+  assign o_msix_pop       = pop[SRC_MSIX];
+  assign o_pld_pop        = (payload_step && !act_inline_r && !act_fcpl_r) || posted_pld_pop;
+  assign o_fcpl_pld_pop   = (payload_step && !act_inline_r && act_fcpl_r) || forwarded_discard;
   assign o_issue_valid    = grant[SRC_READ];
   assign o_issue          = read_issue;
 
   assign o_tx_tdata       = out_data_r;
   assign o_tx_tkeep       = out_keep_r;
   assign o_tx_tlast       = out_last_r;
-  assign o_tx_tvalid      = out_valid_r;
+  assign o_tx_tvalid      = tx_valid;
+
+  // STALL TIMER AND IDLE
+  logic waiting;
+  logic sel_window;
+  logic out_window;
+
+  assign waiting = (stage_valid != '0) || sel_valid_r || (out_valid_r && out_header_r);
+
+  tnb_egr_stall u_stall (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_waiting   (waiting),
+      .i_started   (started),
+      .i_link_reset(i_link_reset),
+      .i_func_reset(i_func_reset),
+      .i_timeout_us(i_stall_timeout_us),
+      .i_us_tick   (i_us_tick),
+      .o_stall     (o_stall)
+  );
+
+  assign sel_window = (sel_source_r == SOURCE_W'(SRC_POSTED)) ||
+      (sel_source_r == SOURCE_W'(SRC_READ)) || (sel_source_r == SOURCE_W'(SRC_FORWARDED));
+  assign out_window = (out_source_r == SOURCE_W'(SRC_POSTED)) ||
+      (out_source_r == SOURCE_W'(SRC_READ)) || (out_source_r == SOURCE_W'(SRC_FORWARDED));
+  assign o_idle = posted_empty && read_empty && forwarded_empty && posted_free && forwarded_free &&
+      !(sel_valid_r && sel_window) && !(out_valid_r && out_header_r && out_window) &&
+      !(act_valid_r && act_discard_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -528,7 +744,7 @@ module tnb_egr
                                             (sva_header_beats == SVA_BEATS_W'(1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || link_cut) begin
       sva_in_tlp_r <= 1'b0;
       sva_left_r   <= '0;
     end else if (o_tx_tvalid && i_tx_tready) begin
@@ -559,15 +775,16 @@ module tnb_egr
                                                          !posted_kind && !completion_kind);
   end
 
+  // Only a link failure withdraws a beat or cuts a TLP
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
+      o_tx_tvalid && !i_tx_tready && !link_cut |=> i_link_reset || (o_tx_tvalid && $stable(
       {o_tx_tdata, o_tx_tkeep, o_tx_tlast}
-  ));
+  )));
 
   a_tlp_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tx_tvalid && i_tx_tready && !o_tx_tlast |=> o_tx_tvalid);
+      o_tx_tvalid && i_tx_tready && !o_tx_tlast && !link_cut |=> o_tx_tvalid || i_link_reset);
 
   a_tlast_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -651,6 +868,61 @@ module tnb_egr
 
   a_act_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_valid_r == (act_left_r != '0));
+
+  // Containment
+  a_no_grant_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_block |-> grant == '0);
+
+  a_nothing_sent_in_link_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_reset |-> !o_tx_tvalid && !header_load && !payload_load);
+
+  a_cut_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_cut |=> !out_valid_r);
+
+  a_discard_after_link_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sel_discard_r && sel_discard_nxt |-> fail_event && i_fail_link);
+
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({started_retire, cut_retire, discard_retire, posted_drop_retire}));
+
+  a_drop_retires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> o_p_retire);
+
+  a_payload_fifo_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(posted_pld_pop && payload_step && !act_inline_r && !act_fcpl_r) &&
+      !(forwarded_discard && payload_step && !act_inline_r && act_fcpl_r));
+
+  a_marker_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_marker_valid |-> posted_free && !(out_valid_r && out_header_r &&
+                                          out_source_r == SOURCE_W'(SRC_POSTED)));
+
+  a_marker_no_retire_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_marker_valid |-> o_p_retire && !o_drop);
+
+  a_local_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_event |=> !stage_valid[SRC_COMPLETION] && !stage_valid[SRC_MESSAGE] &&
+      !stage_valid[SRC_MSIX] && !stage_valid[SRC_FORWARDED]);
+
+  a_cpl_started_is_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_started |-> sva_completion);
+
+  a_msix_started_is_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msix_started |-> sva_posted_write && sva_dw0.length == LENGTH_W'(1));
+
+  a_msix_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msix_pop |-> i_msix_valid);
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !stage_valid[SRC_POSTED] && !stage_valid[SRC_READ] &&
+      !stage_valid[SRC_FORWARDED] && !o_pld_pop);
 `endif
 
 endmodule

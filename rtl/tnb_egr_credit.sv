@@ -16,6 +16,7 @@ module tnb_egr_credit
     input logic [SOURCES-1:0][LENGTH_W-1:0] i_need_dw,
     input logic [SOURCES-1:0][LENGTH_W-1:0] i_need_dw_granted,
     input logic [SOURCES-1:0] i_grant,
+    input logic [SOURCES-1:0] i_advance,  // head replaced, granted or discarded by its source
     output logic [SOURCES-1:0] o_ok
 );
 
@@ -108,7 +109,8 @@ module tnb_egr_credit
   end
 
   // SOURCE CHECKS
-  // Both heads a source can show next cycle are checked, and the grant only selects a result.
+  // Both heads a source can show next cycle are checked, and the grant or a discard of the head only
+  // selects a result.
   // The margins assume that the previous cycle charged no data. That holds because a TLP with data
   // has a payload beat, and the arbiter never decides in the cycle after it picks such a TLP.
   always_comb begin
@@ -123,10 +125,10 @@ module tnb_egr_credit
       granted_ok[s] = (i_need_dw_granted[s] == '0) || i_data_infinite[SOURCE_CLASS[s]] ||
           data_fits(granted_left[s]);
 
-      data_left_nxt[s] = i_grant[s] ? granted_left[s] : kept_left[s];
-      data_sum_nxt[s] = i_grant[s] ? granted_sum[s] : kept_sum[s];
-      data_ok_nxt[s] = i_grant[s] ? granted_ok[s] : kept_ok[s];
-      has_data_nxt[s] = i_grant[s] ? (i_need_dw_granted[s] != '0) : (i_need_dw[s] != '0);
+      data_left_nxt[s] = i_advance[s] ? granted_left[s] : kept_left[s];
+      data_sum_nxt[s] = i_advance[s] ? granted_sum[s] : kept_sum[s];
+      data_ok_nxt[s] = i_advance[s] ? granted_ok[s] : kept_ok[s];
+      has_data_nxt[s] = i_advance[s] ? (i_need_dw_granted[s] != '0) : (i_need_dw[s] != '0);
     end
   end
 
@@ -164,6 +166,9 @@ module tnb_egr_credit
 `ifndef SYNTHESIS
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
+
+  a_grant_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant & ~i_advance) == '0);
 
   a_grant_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant & ~o_ok) == '0);

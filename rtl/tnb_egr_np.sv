@@ -9,6 +9,10 @@ module tnb_egr_np
     input  np_desc_t                  i_desc,
     output logic                      o_pop,             // last piece issued, or read abandoned
     input  logic                      i_abandon,         // the tag tracker ended the read
+    input  logic                      i_event,
+    input  logic                      i_hold,            // take no new head this cycle
+    output logic                      o_head_issued,     // a piece of the head has been issued
+    output logic                      o_empty,
     input  logic                      i_grant,
     output logic                      o_stage_valid,
     output tlp_hdr_t                  o_stage_hdr,       // tag field zero, filled in at the grant
@@ -77,14 +81,18 @@ module tnb_egr_np
 
   logic               take;
   logic               abandon;
+  logic               drop;
   read_t              incoming_read;
   logic  [LEFT_W-1:0] desc_dws;
   logic  [SPAN_W-1:0] desc_step;
   logic  [SPAN_W-1:0] desc_span;
   logic  [       3:0] desc_end_be;
 
-  assign take = i_valid && !busy_r;
+  // A read with no piece issued is dropped on the event and left to the queue, which pops it itself.
+  // No head is taken in the event cycle or the next, while the queue applies its marks.
+  assign take = i_valid && !busy_r && !i_hold;
   assign abandon = i_abandon && open_r;
+  assign drop = i_event && busy_r && !open_r;
 
   assign desc_dws = (i_desc.length == '0) ? LEFT_W'(1024) : LEFT_W'(i_desc.length);
   assign desc_step = SPAN_W'(piece_bytes_max(i_cfg_state.mrrs) >> 2);
@@ -134,8 +142,8 @@ module tnb_egr_np
   logic              ready;
 
   assign cut_last = (left_r <= LEFT_W'(span_r));
-  assign cut = split_r && (!piece_valid_r || push) && !abandon;
-  assign push = piece_valid_r && ready && !abandon;
+  assign cut = split_r && (!piece_valid_r || push) && !abandon && !drop;
+  assign push = piece_valid_r && ready && !abandon && !drop;
 
   always_comb begin
     busy_nxt        = busy_r;
@@ -179,9 +187,13 @@ module tnb_egr_np
       open_nxt = 1'b0;
     end
 
-    if (abandon) begin
+    if (abandon || drop) begin
       split_nxt       = 1'b0;
       piece_valid_nxt = 1'b0;
+    end
+
+    if (drop) begin
+      busy_nxt = 1'b0;
     end
   end
 
@@ -283,6 +295,8 @@ module tnb_egr_np
     incoming.issue.cost = piece_first_r ? read_r.cost : '0;
   end
 
+  logic unused_marked;
+
   // STAGE
   // An abandoned read drops its staged pieces, but a piece granted in that cycle still leaves.
   tnb_egr_stage #(
@@ -295,7 +309,10 @@ module tnb_egr_np
       .i_need_dw        ('0),
       .o_ready          (ready),
       .i_grant          (i_grant),
-      .i_flush          (abandon),
+      .i_flush          (abandon || drop),
+      .i_mark_in        (1'b0),
+      .i_mark           (1'b0),
+      .o_marked         (unused_marked),
       .o_valid          (o_stage_valid),
       .o_entry          (head),
       .o_need_dw        (o_need_dw),
@@ -306,13 +323,16 @@ module tnb_egr_np
   assign o_stage_4dw   = head.long_header;
   assign o_stage_issue = head.issue;
   assign o_pop         = (i_grant && head.issue.last) || abandon;
+  assign o_head_issued = open_r;
+  assign o_empty       = !busy_r;
 
   // Only the read request size, attribute enables and ID of the configuration state are used
   logic unused_cfg_state;
 
   assign unused_cfg_state = ^{i_cfg_state.bar0_base, i_cfg_state.bar2_base, i_cfg_state.bar4_base,
                               i_cfg_state.mem_enable, i_cfg_state.master_enable, i_cfg_state.mps,
-                              i_cfg_state.ext_tag, i_desc.stamp};
+                              i_cfg_state.ext_tag, i_cfg_state.msix_enable, i_cfg_state.msix_mask,
+                              i_desc.stamp};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -350,6 +370,20 @@ module tnb_egr_np
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid && busy_r);
+
+  a_no_grant_at_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> !i_grant);
+
+  a_drop_not_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !o_pop);
+
+  a_dropped_read_gone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop |=> !busy_r && !o_stage_valid && !piece_valid_r && !split_r);
+
+  a_issued_head_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event && open_r && !o_pop |=> busy_r && o_head_issued);
 
   a_abandon_while_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> open_r);

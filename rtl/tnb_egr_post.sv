@@ -8,6 +8,20 @@ module tnb_egr_post
     input  logic                      i_valid,
     input  p_desc_t                   i_desc,
     output logic                      o_pop,             // pop, the queue head enters the stage
+    input  logic                      i_event,
+    input  logic                      i_fail,            // this side failed in the event
+    input  logic                      i_pld_valid,
+    input  logic       [        63:0] i_pld_data,        // lanes 0 and 1 of the payload head
+    input  logic                      i_pld_free,        // no granted write still owes FIFO beats
+    output logic                      o_pld_pop,         // beat of a dropped write or a marker
+    output logic                      o_retire,          // dropped write or marker retired
+    output logic                      o_drop,
+    output logic                      o_marker_valid,
+    output logic       [BAR0_DW_W-1:0] o_marker_dw,
+    output logic       [         1:0] o_marker_dw_en,
+    output logic       [        63:0] o_marker_data,
+    output logic                      o_empty,
+    output logic                      o_advance,         // head left without a grant
     input  logic                      i_grant,
     output logic                      o_stage_valid,
     output tlp_hdr_t                  o_stage_hdr,
@@ -54,6 +68,11 @@ module tnb_egr_post
     logic [BEATS_W-1:0] beats;
     logic [BEAT_DW-1:0] last_dw;
     logic               retire;       // only or second part of its write
+    logic               first_part;
+    logic               second_part;
+    logic               marker;
+    logic [BAR0_DW_W-1:0] marker_dw;
+    logic [1:0]         marker_dw_en;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
@@ -96,7 +115,7 @@ module tnb_egr_post
 
   assign unused_cfg_state = ^{i_cfg_state.bar0_base, i_cfg_state.bar2_base, i_cfg_state.bar4_base,
                               i_cfg_state.mem_enable, i_cfg_state.master_enable, i_cfg_state.mrrs,
-                              i_cfg_state.ext_tag};
+                              i_cfg_state.ext_tag, i_cfg_state.msix_enable, i_cfg_state.msix_mask};
 
   // TAKE
   // A split write is popped with its first part, and no other write is taken until its second part
@@ -106,7 +125,8 @@ module tnb_egr_post
   assign part2_push = part2_ready_r && ready;
   assign push = take || part2_push;
 
-  assign split = (i_cfg_state.mps == MPS_128) && (i_desc.length > LENGTH_W'(SPLIT_DW));
+  assign split = (i_cfg_state.mps == MPS_128) && (i_desc.length > LENGTH_W'(SPLIT_DW)) &&
+      !i_desc.drop && !i_desc.marker;
   assign part1_4dw = (i_desc.address[63:32] != '0);
   assign part1_length = split ? LENGTH_W'(SPLIT_DW) : i_desc.length;
   assign part2_one_dw = (i_desc.length == LENGTH_W'(SPLIT_DW + 1));
@@ -142,6 +162,11 @@ module tnb_egr_post
     part1_entry.beats       = split ? BEATS_W'(SPLIT_BEATS) : i_desc.beats;
     part1_entry.last_dw     = last_beat_dw(part1_length[BEAT_LANE_W-1:0]);
     part1_entry.retire      = !split;
+    part1_entry.first_part  = split;
+    part1_entry.marker      = i_desc.marker;
+    part1_entry.marker_dw   = i_desc.address[BAR0_SHIFT-1:2];
+    part1_entry.marker_dw_en = {(i_desc.length == LENGTH_W'(2)) && (i_desc.last_be == 4'hF),
+                                i_desc.first_be == 4'hF};
 
     part2_entry             = '0;
     part2_entry.hdr         = place_address(part2_dw0_r, part2_dw1_r, part2_dw_address, part2_4dw);
@@ -149,12 +174,30 @@ module tnb_egr_post
     part2_entry.beats       = part2_beats_r;
     part2_entry.last_dw     = part2_last_dw_r;
     part2_entry.retire      = 1'b1;
+    part2_entry.second_part = 1'b1;
 
     incoming                = part2_push ? part2_entry : part1_entry;
     incoming_length         = part2_push ? part2_length_r : part1_length;
   end
 
   // STAGE
+  // Entries are marked on the event. A marked head is discarded rather than offered, except for the
+  // second part of a write whose first part has been granted while this side stays live, and for a
+  // marker that was already at the head when the event came.
+  logic part2_mark_r;  // pending second part marked
+  logic part2_mark_nxt;
+  logic part2_live_r;  // first part granted, second part must be sent
+  logic part2_live_nxt;
+  logic marker_live_r;  // marker at the head before an event, still applied
+  logic marker_live_nxt;
+  logic head_valid;
+  logic head_marked;
+  logic head_drop;
+  logic consume;
+
+  assign head_drop = head_marked && !(head.second_part && part2_live_r) &&
+      !(head.marker && marker_live_r);
+
   tnb_egr_stage #(
       .WIDTH(ENTRY_W)
   ) u_stage (
@@ -164,13 +207,84 @@ module tnb_egr_post
       .i_entry          (incoming),
       .i_need_dw        (incoming_length),
       .o_ready          (ready),
-      .i_grant          (i_grant),
+      .i_grant          (i_grant || consume),
       .i_flush          (1'b0),
-      .o_valid          (o_stage_valid),
+      .i_mark_in        (part2_push ? part2_mark_r : i_desc.drop),
+      .i_mark           (i_event),
+      .o_marked         (head_marked),
+      .o_valid          (head_valid),
       .o_entry          (head),
       .o_need_dw        (o_need_dw),
       .o_need_dw_granted(o_need_dw_granted)
   );
+
+  // DROPS AND MARKERS
+  // A dropped write or a marker pops its beats only after every granted write has popped its own,
+  // so the payload FIFO is read in order. One beat per cycle, one write at a time.
+  logic               engine_head;
+  logic               engine_go;
+  logic               engine_last;
+  logic [BEATS_W-1:0] engine_count_r;  // beats of the head popped so far
+  logic [BEATS_W-1:0] engine_count_nxt;
+
+  assign engine_head = head_valid && (head_drop || head.marker);
+  assign engine_go = engine_head && i_pld_free && i_pld_valid;
+  assign engine_last = (engine_count_r + 1'b1 == head.beats);
+  assign consume = engine_go && engine_last;
+  assign engine_count_nxt = consume ? '0 : engine_go ? engine_count_r + 1'b1 : engine_count_r;
+
+  always_comb begin
+    part2_live_nxt = part2_live_r;
+    if (i_grant && head.first_part) begin
+      part2_live_nxt = 1'b1;
+    end
+    if ((i_grant || consume) && head.second_part) begin
+      part2_live_nxt = 1'b0;
+    end
+    if (i_event && i_fail) begin
+      part2_live_nxt = 1'b0;
+    end
+
+    marker_live_nxt = marker_live_r;
+    if (i_event && head_valid && head.marker && !head_drop) begin
+      marker_live_nxt = 1'b1;
+    end
+    if (consume) begin
+      marker_live_nxt = 1'b0;
+    end
+
+    part2_mark_nxt = part2_mark_r;
+    if (take) begin
+      part2_mark_nxt = i_event;
+    end else if (i_event) begin
+      part2_mark_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      engine_count_r <= '0;
+      part2_live_r   <= 1'b0;
+      marker_live_r  <= 1'b0;
+      part2_mark_r   <= 1'b0;
+    end else begin
+      engine_count_r <= engine_count_nxt;
+      part2_live_r   <= part2_live_nxt;
+      marker_live_r  <= marker_live_nxt;
+      part2_mark_r   <= part2_mark_nxt;
+    end
+  end
+
+  assign o_pld_pop      = engine_go;
+  assign o_retire       = consume && head.retire;
+  assign o_drop         = consume && head.retire && head_drop;
+  assign o_marker_valid = consume && head.marker && !head_drop;
+  assign o_marker_dw    = head.marker_dw;
+  assign o_marker_dw_en = head.marker_dw_en;
+  assign o_marker_data  = i_pld_data;
+  assign o_advance      = consume;
+  assign o_empty        = !head_valid && !part2_wait_r;
+  assign o_stage_valid  = head_valid && !head_drop && !head.marker;
 
   // SECOND PART
   always_comb begin
@@ -228,6 +342,32 @@ module tnb_egr_post
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid);
+
+  a_marker_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_desc.marker |-> i_desc.beats == BEATS_W'(1) &&
+      (i_desc.length == LENGTH_W'(1) || i_desc.length == LENGTH_W'(2)));
+
+  a_grant_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_stage_valid && !consume);
+
+  a_no_grant_at_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> !i_grant);
+
+  a_engine_beat_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_head && i_pld_free |-> i_pld_valid);
+
+  a_engine_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      engine_count_r != '0 |-> engine_head && engine_count_r < head.beats);
+
+  a_drop_retires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> o_retire);
+
+  a_part2_live_follows_part1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      part2_live_r |-> part2_wait_r || (head_valid && head.second_part));
 
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && part2_push));

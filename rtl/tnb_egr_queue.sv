@@ -14,6 +14,11 @@ module tnb_egr_queue
     input  logic     [ BEAT_DW-1:0] i_last_dw,         // valid DWs of the last FIFO beat
     output logic                    o_pop,             // pop, the queue head enters the stage
     input  logic                    i_grant,
+    input  logic                    i_flush,           // drop the staged entries
+    input  logic                    i_pld_valid,
+    input  logic                    i_pld_free,        // no granted entry still owes FIFO beats
+    output logic                    o_pld_discard,     // pop one FIFO beat of a dropped entry
+    output logic                    o_empty,
     output logic                    o_stage_valid,
     output tlp_hdr_t                o_stage_hdr,
     output logic                    o_stage_4dw,
@@ -36,8 +41,13 @@ module tnb_egr_queue
 
   localparam int ENTRY_W = $bits(entry_t);
 
+  localparam int STAGED_W = BEATS_W + 1;  // beats of two entries
+  localparam int DISCARD_W = 5;  // beats owed by dropped entries, at most the FIFO depth
+
   logic     ready;
+  logic     unused_marked;
   logic     take;
+  logic     head_valid;
   entry_t   incoming;
   entry_t   head;
   tlp_dw0_t dw0;
@@ -78,14 +88,71 @@ module tnb_egr_queue
       .i_need_dw        (has_data ? dw0.length : '0),
       .o_ready          (ready),
       .i_grant          (i_grant),
-      .i_flush          (1'b0),
-      .o_valid          (o_stage_valid),
+      .i_flush          (i_flush),
+      .i_mark_in        (1'b0),
+      .i_mark           (1'b0),
+      .o_marked         (unused_marked),
+      .o_valid          (head_valid),
       .o_entry          (head),
       .o_need_dw        (o_need_dw),
       .o_need_dw_granted(o_need_dw_granted)
   );
 
+  // DROPPED PAYLOAD
+  // A flushed entry whose payload is in a FIFO still owes its beats there. They are popped after
+  // the beats of the TLPs already granted and before those of any later entry, which is why the
+  // stage is not offered while beats are owed.
+  logic [DISCARD_W-1:0] discard_r;
+
+  if (INLINE) begin : g_inline
+    assign discard_r     = '0;
+    assign o_pld_discard = 1'b0;
+
+    logic unused_pld;
+    assign unused_pld = ^{i_pld_valid, i_pld_free};
+  end else begin : g_fifo
+    logic [ STAGED_W-1:0] staged_r;  // FIFO beats of the staged entries
+    logic [ STAGED_W-1:0] staged_nxt;
+    logic [ STAGED_W-1:0] staged_kept;
+    logic [ STAGED_W-1:0] take_beats;
+    logic [DISCARD_W-1:0] discard_nxt;
+
+    assign o_pld_discard = (discard_r != '0) && i_pld_free && i_pld_valid;
+    assign take_beats = take ? STAGED_W'(incoming.beats) : '0;
+    assign staged_kept = staged_r - (i_grant ? STAGED_W'(head.beats) : '0);
+
+    always_comb begin
+      staged_nxt  = staged_kept + take_beats;
+      discard_nxt = discard_r - DISCARD_W'(o_pld_discard);
+      if (i_flush) begin
+        staged_nxt  = '0;
+        discard_nxt = discard_nxt + DISCARD_W'(staged_kept) + DISCARD_W'(take_beats);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        staged_r  <= '0;
+        discard_r <= '0;
+      end else begin
+        staged_r  <= staged_nxt;
+        discard_r <= discard_nxt;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_discard_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_flush |-> 32'(discard_r) + 32'(staged_kept) + 32'(take_beats) < 2 ** DISCARD_W);
+
+    a_staged_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_valid |-> staged_r == '0);
+`endif
+  end
+
   // OUTPUTS
+  assign o_stage_valid   = head_valid && (discard_r == '0);
+  assign o_empty         = !head_valid && (discard_r == '0);
   assign o_stage_hdr     = head.hdr;
   assign o_stage_4dw     = head.long_header;
   assign o_stage_beats   = head.beats;
@@ -96,6 +163,12 @@ module tnb_egr_queue
 `ifndef SYNTHESIS
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid);
+
+  a_no_grant_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_flush && i_grant));
+
+  a_discard_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_discard |-> i_pld_valid);
 
   a_payload_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

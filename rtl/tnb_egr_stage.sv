@@ -12,6 +12,9 @@ module tnb_egr_stage
     output logic                o_ready,           // room for a push this cycle
     input  logic                i_grant,
     input  logic                i_flush,           // drop every entry but a granted head
+    input  logic                i_mark_in,         // mark of the pushed entry
+    input  logic                i_mark,            // mark every entry held or pushed this cycle
+    output logic                o_marked,          // mark of the head
     output logic                o_valid,
     output logic [   WIDTH-1:0] o_entry,
     // payload DWs of next cycle's head, if it is kept and if it is granted
@@ -20,6 +23,7 @@ module tnb_egr_stage
 );
 
   typedef struct packed {
+    logic                mark;
     logic [LENGTH_W-1:0] need_dw;
     logic [WIDTH-1:0]    bits;
   } slot_t;
@@ -40,7 +44,7 @@ module tnb_egr_stage
   // The room depends only on registered state, so a source never waits for this cycle's grant
   assign o_ready = !spare_valid_r;
   assign push = i_push && !i_flush;
-  assign incoming = '{need_dw: i_need_dw, bits: i_entry};
+  assign incoming = '{mark: i_mark_in, need_dw: i_need_dw, bits: i_entry};
 
   always_comb begin
     head_valid_nxt  = head_valid_r;
@@ -57,6 +61,11 @@ module tnb_egr_stage
     end else if (push) begin
       spare_valid_nxt = 1'b1;
       spare_nxt       = incoming;
+    end
+
+    if (i_mark) begin
+      head_nxt.mark  = 1'b1;
+      spare_nxt.mark = 1'b1;
     end
 
     if (i_flush) begin
@@ -83,6 +92,7 @@ module tnb_egr_stage
   // OUTPUTS
   assign o_valid           = head_valid_r;
   assign o_entry           = head_r.bits;
+  assign o_marked          = head_r.mark;
   assign o_need_dw         = head_valid_r ? head_r.need_dw : incoming.need_dw;
   assign o_need_dw_granted = spare_valid_r ? spare_r.need_dw : incoming.need_dw;
 
@@ -100,26 +110,36 @@ module tnb_egr_stage
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r && !i_grant && !i_flush |=> head_valid_r && $stable(
-      head_r
+      head_r.bits
   ));
 
   a_spare_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       spare_valid_r && !i_grant && !i_flush |=> spare_valid_r && $stable(
-      spare_r
+      spare_r.bits
   ));
 
   a_spare_moves_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spare_valid_r && i_grant && !i_flush |=> head_valid_r && !spare_valid_r && head_r == $past(
-      spare_r
+      spare_valid_r && i_grant && !i_flush |=> head_valid_r && !spare_valid_r &&
+      head_r.bits == $past(
+      spare_r.bits
   ));
 
   a_push_enters :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |=> (spare_valid_r ? spare_r : head_r) == $past(
-      incoming
+      push |=> (spare_valid_r ? spare_r.bits : head_r.bits) == $past(
+      incoming.bits
   ));
+
+  // A mark is never lost while its entry is held
+  a_mark_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r && head_r.mark && !i_grant && !i_flush |=> head_r.mark);
+
+  a_mark_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mark |=> (!head_valid_r || head_r.mark) && (!spare_valid_r || spare_r.mark));
 
   a_flush_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
