@@ -28,5 +28,6 @@ rtl/tnb_egr_post.sv
 rtl/tnb_egr_np.sv
 rtl/tnb_egr_queue.sv
 rtl/tnb_egr_stall.sv
+rtl/tnb_egr_tx.sv
 rtl/tnb_egr.sv
 rtl/tnb_top.sv

@@ -2,36 +2,36 @@
 module tnb_egr_post
   import tnb_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cfg_state_t                i_cfg_state,
-    input  logic                      i_valid,
-    input  p_desc_t                   i_desc,
-    output logic                      o_pop,             // pop, the queue head enters the stage
-    input  logic                      i_event,
-    input  logic                      i_fail,            // this side failed in the event
-    input  logic                      i_pld_valid,
-    input  logic       [        63:0] i_pld_data,        // lanes 0 and 1 of the payload head
-    input  logic                      i_pld_free,        // no granted write still owes FIFO beats
-    output logic                      o_pld_pop,         // beat of a dropped write or a marker
-    output logic                      o_retire,          // dropped write or marker retired
-    output logic                      o_drop,
-    output logic                      o_marker_valid,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  cfg_state_t                 i_cfg_state,
+    input  logic                       i_valid,
+    input  p_desc_t                    i_desc,
+    output logic                       o_pop,             // pop, the queue head enters the stage
+    input  logic                       i_event,
+    input  logic                       i_fail,            // this side failed in the event
+    input  logic                       i_pld_valid,
+    input  logic       [         63:0] i_pld_data,        // lanes 0 and 1 of the payload head
+    input  logic                       i_pld_free,        // no granted write still owes FIFO beats
+    output logic                       o_pld_pop,         // beat of a dropped write or a marker
+    output logic                       o_retire,          // dropped write or marker retired
+    output logic                       o_drop,
+    output logic                       o_marker_valid,
     output logic       [BAR0_DW_W-1:0] o_marker_dw,
-    output logic       [         1:0] o_marker_dw_en,
-    output logic       [        63:0] o_marker_data,
-    output logic                      o_empty,
-    output logic                      o_advance,         // head left without a grant
-    input  logic                      i_grant,
-    output logic                      o_stage_valid,
-    output tlp_hdr_t                  o_stage_hdr,
-    output logic                      o_stage_4dw,
-    output logic       [ BEATS_W-1:0] o_stage_beats,
-    output logic       [ BEAT_DW-1:0] o_stage_last_dw,   // valid DWs of the last payload beat
-    output logic                      o_stage_retire,    // only or second part of its write
+    output logic       [          1:0] o_marker_dw_en,
+    output logic       [         63:0] o_marker_data,
+    output logic                       o_empty,
+    output logic                       o_advance,         // head left without a grant
+    input  logic                       i_grant,
+    output logic                       o_stage_valid,
+    output tlp_hdr_t                   o_stage_hdr,
+    output logic                       o_stage_4dw,
+    output logic       [  BEATS_W-1:0] o_stage_beats,
+    output logic       [  BEAT_DW-1:0] o_stage_last_dw,   // valid DWs of the last payload beat
+    output logic                       o_stage_retire,    // only or second part of its write
     // payload DWs of next cycle's head, if it is kept and if it is granted
-    output logic       [LENGTH_W-1:0] o_need_dw,
-    output logic       [LENGTH_W-1:0] o_need_dw_granted
+    output logic       [ LENGTH_W-1:0] o_need_dw,
+    output logic       [ LENGTH_W-1:0] o_need_dw_granted
 );
 
   localparam int SPLIT_DW = 128 / 4;
@@ -63,16 +63,16 @@ module tnb_egr_post
 
   // STAGE ENTRY
   typedef struct packed {
-    tlp_hdr_t           hdr;
-    logic               long_header;
-    logic [BEATS_W-1:0] beats;
-    logic [BEAT_DW-1:0] last_dw;
-    logic               retire;       // only or second part of its write
-    logic               first_part;
-    logic               second_part;
-    logic               marker;
+    tlp_hdr_t             hdr;
+    logic                 long_header;
+    logic [BEATS_W-1:0]   beats;
+    logic [BEAT_DW-1:0]   last_dw;
+    logic                 retire;        // only or second part of its write
+    logic                 first_part;
+    logic                 second_part;
+    logic                 marker;
     logic [BAR0_DW_W-1:0] marker_dw;
-    logic [1:0]         marker_dw_en;
+    logic [1:0]           marker_dw_en;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
@@ -135,49 +135,50 @@ module tnb_egr_post
 
   // HEADERS
   always_comb begin
-    dw0                     = '0;
-    dw0.kind                = TYPE_MEM;
-    dw0.tc                  = i_desc.tc;
-    dw0.ido                 = i_desc.ido;
-    dw0.ep                  = i_desc.ep;
-    dw0.ro                  = i_desc.ro && i_cfg_state.ro_enable;
-    dw0.ns                  = i_desc.ns && i_cfg_state.ns_enable;
-    dw0.length              = part1_length;
+    dw0 = '0;
+    dw0.kind = TYPE_MEM;
+    dw0.tc = i_desc.tc;
+    dw0.ido = i_desc.ido;
+    dw0.ep = i_desc.ep;
+    dw0.ro = i_desc.ro && i_cfg_state.ro_enable;
+    dw0.ns = i_desc.ns && i_cfg_state.ns_enable;
+    dw0.length = part1_length;
 
-    dw1                     = '0;
-    dw1.requester_id        = i_cfg_state.id;
-    dw1.first_be            = i_desc.first_be;
-    dw1.last_be             = split ? 4'hF : i_desc.last_be;
+    dw1 = '0;
+    dw1.requester_id = i_cfg_state.id;
+    dw1.first_be = i_desc.first_be;
+    dw1.last_be = split ? 4'hF : i_desc.last_be;
 
-    part2_dw0               = dw0;
-    part2_dw0.length        = i_desc.length - LENGTH_W'(SPLIT_DW);
+    part2_dw0 = dw0;
+    part2_dw0.length = i_desc.length - LENGTH_W'(SPLIT_DW);
 
-    part2_dw1               = dw1;
-    part2_dw1.first_be      = part2_one_dw ? i_desc.last_be : 4'hF;
-    part2_dw1.last_be       = part2_one_dw ? 4'h0 : i_desc.last_be;
+    part2_dw1 = dw1;
+    part2_dw1.first_be = part2_one_dw ? i_desc.last_be : 4'hF;
+    part2_dw1.last_be = part2_one_dw ? 4'h0 : i_desc.last_be;
 
-    part1_entry             = '0;
-    part1_entry.hdr         = place_address(dw0, dw1, i_desc.address, part1_4dw);
+    part1_entry = '0;
+    part1_entry.hdr = place_address(dw0, dw1, i_desc.address, part1_4dw);
     part1_entry.long_header = part1_4dw;
-    part1_entry.beats       = split ? BEATS_W'(SPLIT_BEATS) : i_desc.beats;
-    part1_entry.last_dw     = last_beat_dw(part1_length[BEAT_LANE_W-1:0]);
-    part1_entry.retire      = !split;
-    part1_entry.first_part  = split;
-    part1_entry.marker      = i_desc.marker;
-    part1_entry.marker_dw   = i_desc.address[BAR0_SHIFT-1:2];
-    part1_entry.marker_dw_en = {(i_desc.length == LENGTH_W'(2)) && (i_desc.last_be == 4'hF),
-                                i_desc.first_be == 4'hF};
+    part1_entry.beats = split ? BEATS_W'(SPLIT_BEATS) : i_desc.beats;
+    part1_entry.last_dw = last_beat_dw(part1_length[BEAT_LANE_W-1:0]);
+    part1_entry.retire = !split;
+    part1_entry.first_part = split;
+    part1_entry.marker = i_desc.marker;
+    part1_entry.marker_dw = i_desc.address[BAR0_SHIFT-1:2];
+    part1_entry.marker_dw_en = {
+      (i_desc.length == LENGTH_W'(2)) && (i_desc.last_be == 4'hF), i_desc.first_be == 4'hF
+    };
 
-    part2_entry             = '0;
-    part2_entry.hdr         = place_address(part2_dw0_r, part2_dw1_r, part2_dw_address, part2_4dw);
+    part2_entry = '0;
+    part2_entry.hdr = place_address(part2_dw0_r, part2_dw1_r, part2_dw_address, part2_4dw);
     part2_entry.long_header = part2_4dw;
-    part2_entry.beats       = part2_beats_r;
-    part2_entry.last_dw     = part2_last_dw_r;
-    part2_entry.retire      = 1'b1;
+    part2_entry.beats = part2_beats_r;
+    part2_entry.last_dw = part2_last_dw_r;
+    part2_entry.retire = 1'b1;
     part2_entry.second_part = 1'b1;
 
-    incoming                = part2_push ? part2_entry : part1_entry;
-    incoming_length         = part2_push ? part2_length_r : part1_length;
+    incoming = part2_push ? part2_entry : part1_entry;
+    incoming_length = part2_push ? part2_length_r : part1_length;
   end
 
   // STAGE

@@ -23,7 +23,7 @@ module tnb_egr_stall
 
   // The first tick comes at most one microsecond after the wait begins, so the tick that finds
   // T ticks already counted lands more than T and at most T + 1 microseconds into the wait.
-  assign run = i_waiting && !i_started && !i_link_reset && !i_func_reset && (i_timeout_us != '0);
+  assign run  = i_waiting && !i_started && !i_link_reset && !i_func_reset && (i_timeout_us != '0);
   assign fire = run && i_us_tick && !fired_r && (count_r >= i_timeout_us);
 
   always_comb begin
@@ -71,17 +71,18 @@ module tnb_egr_stall
       run && i_us_tick && !fired_r |-> fire || count_r != '1);
 
   a_stall_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fire && $stable(i_timeout_us) |->
-      sva_wait_r + 1 > 32'(i_timeout_us) * US_CYCLES &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && $stable(
+      i_timeout_us
+  ) |-> sva_wait_r + 1 > 32'(i_timeout_us) * US_CYCLES &&
       sva_wait_r + 1 <= (32'(i_timeout_us) + 1) * US_CYCLES);
 
   a_stall_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> fired_r && !fire);
 
   a_stall_needs_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stall |-> $past(i_waiting && !i_link_reset && !i_func_reset && i_us_tick));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> $past(
+      i_waiting && !i_link_reset && !i_func_reset && i_us_tick
+  ));
 `endif
 
 endmodule
