@@ -39,7 +39,16 @@ module tnb_npt
     input  logic                          i_fcpl_pld_pop,
     input  logic                          i_fcpl_started,
     output logic                          o_cost_release_valid,
-    output logic       [      COST_W-1:0] o_cost_release
+    output logic       [      COST_W-1:0] o_cost_release,
+    input  logic                          i_event,
+    input  logic                          i_near_fail,
+    input  logic                          i_far_fail,
+    input  logic                          i_near_link,
+    input  logic                          i_far_link,
+    input  logic                          i_ans_valid,
+    input  np_desc_t                      i_ans_desc,
+    output logic                          o_ans_pop,
+    output logic                          o_idle
 );
 
   // FILL, tags to buffer
@@ -59,8 +68,24 @@ module tnb_npt
   // RELEASES, emission to tags
   logic              release_valid;
   logic [ TAG_W-1:0] release_tag;
+  logic              release_drop;
+  logic              release_ans;
   logic              answer_started;
   logic [ TAG_W-1:0] answer_started_tag;
+
+  // CONTAINMENT, tags to emission
+  logic                commit;
+  logic [   TAG_W-1:0] commit_tag;
+  logic [TAGS-1:0][1:0] read_kind;
+  logic [    TAGS-1:0] read_orphan;
+  logic                reads_idle;
+  logic                emit_idle;
+  logic                idle_r;
+
+  // The requester side's link state does not change what happens to its reads
+  logic                unused_link;
+
+  assign unused_link = i_near_link;
 
   tnb_npt_tags u_tags (
       .i_clk               (i_clk),
@@ -92,8 +117,19 @@ module tnb_npt
       .o_desc              (o_desc),
       .i_release_valid     (release_valid),
       .i_release_tag       (release_tag),
+      .i_release_drop      (release_drop),
+      .i_release_ans       (release_ans),
       .i_answer_started    (answer_started),
       .i_answer_started_tag(answer_started_tag),
+      .i_commit            (commit),
+      .i_commit_tag        (commit_tag),
+      .i_event             (i_event),
+      .i_near_fail         (i_near_fail),
+      .i_far_fail          (i_far_fail),
+      .i_far_link          (i_far_link),
+      .o_read_kind         (read_kind),
+      .o_read_orphan       (read_orphan),
+      .o_reads_idle        (reads_idle),
       .o_cost_release_valid(o_cost_release_valid),
       .o_cost_release      (o_cost_release)
   );
@@ -129,12 +165,22 @@ module tnb_npt
       .i_head_valid        (i_head_valid),
       .i_head              (i_head),
       .o_head_pop          (o_head_pop),
+      .i_ans_valid         (i_ans_valid),
+      .i_ans_desc          (i_ans_desc),
+      .o_ans_pop           (o_ans_pop),
+      .i_read_kind         (read_kind),
+      .i_read_orphan       (read_orphan),
+      .i_event_near        (i_event && i_near_fail),
+      .o_commit            (commit),
+      .o_commit_tag        (commit_tag),
       .o_rd_valid          (rd_valid),
       .o_rd_line           (rd_line),
       .i_rd_stall          (rd_stall),
       .i_rd_data           (rd_data),
       .o_release_valid     (release_valid),
       .o_release_tag       (release_tag),
+      .o_release_drop      (release_drop),
+      .o_release_ans       (release_ans),
       .o_answer_started    (answer_started),
       .o_answer_started_tag(answer_started_tag),
       .o_fcpl_valid        (o_fcpl_valid),
@@ -145,7 +191,44 @@ module tnb_npt
       .o_fcpl_pld_valid    (o_fcpl_pld_valid),
       .o_fcpl_pld_data     (o_fcpl_pld_data),
       .i_fcpl_pld_pop      (i_fcpl_pld_pop),
-      .i_fcpl_started      (i_fcpl_started)
+      .i_fcpl_started      (i_fcpl_started),
+      .o_idle              (emit_idle)
   );
+
+  // IDLE
+  // Registered, so it follows the state by one cycle and is never high in the cycle of an event
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= reads_idle && emit_idle && !i_ans_valid && !i_event;
+    end
+  end
+
+  assign o_idle = idle_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ans_pop_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_pop |-> i_ans_valid);
+
+  a_event_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_event, i_ans_valid}
+  ));
+
+  a_fail_with_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event |-> !$isunknown({i_near_fail, i_far_fail, i_near_link, i_far_link})
+      && (i_near_fail || i_far_fail));
+
+  a_link_of_failed_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event |-> (!i_near_link || i_near_fail) && (!i_far_link || i_far_fail));
+
+  a_idle_owes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !o_fcpl_valid && !o_fcpl_pld_valid && !o_desc_valid);
+`endif
 
 endmodule

@@ -12,12 +12,22 @@ module tnb_npt_emit
     input  logic                     i_head_valid,
     input  cpl_desc_t                i_head,
     output logic                     o_head_pop,
+    input  logic                     i_ans_valid,
+    input  np_desc_t                 i_ans_desc,
+    output logic                     o_ans_pop,
+    input  logic     [TAGS-1:0][1:0] i_read_kind,
+    input  logic     [   TAGS-1:0]   i_read_orphan,
+    input  logic                     i_event_near,          // requester side failed
+    output logic                     o_commit,              // answer kind fixed for the read
+    output logic     [  TAG_W-1:0]   o_commit_tag,
     output logic                     o_rd_valid,
     output logic       [ LINE_W-1:0] o_rd_line,
     input  logic                     i_rd_stall,
     input  logic       [ DATA_W-1:0] i_rd_data,             // the cycle after an accepted read
     output logic                     o_release_valid,
-    output logic       [  TAG_W-1:0] o_release_tag,
+    output logic       [  TAG_W-1:0] o_release_tag,         // cost of an answer-only read
+    output logic                     o_release_drop,        // orphaned read, no answer
+    output logic                     o_release_ans,
     output logic                     o_answer_started,
     output logic       [  TAG_W-1:0] o_answer_started_tag,
     output logic                     o_fcpl_valid,
@@ -28,7 +38,8 @@ module tnb_npt_emit
     output logic                     o_fcpl_pld_valid,
     output logic       [ DATA_W-1:0] o_fcpl_pld_data,
     input  logic                     i_fcpl_pld_pop,
-    input  logic                     i_fcpl_started
+    input  logic                     i_fcpl_started,
+    output logic                     o_idle
 );
 
   localparam int LANE_W = $clog2(BEAT_DW);
@@ -77,6 +88,7 @@ module tnb_npt_emit
     logic [TAG_W-1:0]  head_next;       // tag of the second piece
     logic [ADDR_W-1:0] end_addr;        // byte after the read
     logic [ADDR_W-1:0] last_addr;       // last byte of the read
+    logic              answer_only;
   } read_t;
 
   // Payload plan of one completion for the data side
@@ -99,19 +111,40 @@ module tnb_npt_emit
     logic [BEATS_W-1:0] beats;
     logic [BEAT_DW-1:0] last_dw;
     logic               first;     // first completion of its answer
+    logic               answer_only;
     logic [TAG_W-1:0]   head_tag;
   } hdr_entry_t;
 
+  // Answer-only read, with the fields its synthesized response needs
+  typedef struct packed {
+    logic [15:0]       requester_id;
+    logic [9:0]        tag;
+    logic [2:0]        tc;
+    logic              ido;
+    logic              ro;
+    logic              ns;
+    logic [11:0]       read_addr;
+    logic [12:0]       read_bytes;
+    logic [COST_W-1:0] cost;
+  } ans_t;
+
+  // Head ring entry: the head tag of a read, or the cost of an answer-only read
+  typedef struct packed {
+    logic             answer_only;
+    logic [TAG_W-1:0] value;
+  } ring_t;
+
   localparam int CMD_W = $bits(seq_cmd_t);
   localparam int HDR_ENTRY_W = $bits(hdr_entry_t);
-  localparam int STARTED_W = 1 + TAG_W;
+  localparam int STARTED_W = 2 + TAG_W;
 
   // Only the ID and the payload size of the configuration state are used
   logic unused_cfg;
 
   assign unused_cfg = ^{i_near_cfg.bar0_base, i_near_cfg.bar2_base, i_near_cfg.bar4_base,
                         i_near_cfg.mem_enable, i_near_cfg.master_enable, i_near_cfg.mrrs,
-                        i_near_cfg.ext_tag, i_near_cfg.ro_enable, i_near_cfg.ns_enable};
+                        i_near_cfg.ext_tag, i_near_cfg.ro_enable, i_near_cfg.ns_enable,
+                        i_near_cfg.msix_enable, i_near_cfg.msix_mask};
 
   // ISSUE
   // The issue is registered before the context row and the links are written. A
@@ -205,40 +238,111 @@ module tnb_npt_emit
 
   assign unused_context = ^context_rdata[CONTEXT_W-1:$bits(context_t)];
 
+  // ANSWER-ONLY READS
+  // Bytes below the first enabled byte, and above the last one (0 when none is enabled)
+  function automatic logic [1:0] skip_below(input logic [2:0] be_low);
+    return be_low[0] ? 2'd0 : be_low[1] ? 2'd1 : be_low[2] ? 2'd2 : 2'd3;
+  endfunction
+
+  function automatic logic [1:0] skip_above(input logic [3:0] be);
+    return be[3] ? 2'd0 : be[2] ? 2'd1 : be[1] ? 2'd2 : be[0] ? 2'd3 : 2'd0;
+  endfunction
+
+  function automatic logic [1:0] first_byte(input logic [3:0] be);
+    return (be == 4'h0) ? 2'd0 : skip_below(be[2:0]);
+  endfunction
+
+  ans_t        ans_in;
+  logic [10:0] ans_dws;
+  logic [ 3:0] ans_end_be;
+
+  // Only the fields of the response are used
+  logic        unused_ans;
+
+  assign unused_ans = ^{i_ans_desc.answer_only, i_ans_desc.address[63:12], i_ans_desc.stamp};
+
+  always_comb begin
+    ans_dws                 = (i_ans_desc.length == '0) ? 11'd1024 : {1'b0, i_ans_desc.length};
+    ans_end_be              = (i_ans_desc.length == LENGTH_W'(1)) ? i_ans_desc.first_be
+                                                                  : i_ans_desc.last_be;
+    ans_in.requester_id     = i_ans_desc.requester_id;
+    ans_in.tag              = i_ans_desc.tag;
+    ans_in.tc               = i_ans_desc.tc;
+    ans_in.ido              = i_ans_desc.ido;
+    ans_in.ro               = i_ans_desc.ro;
+    ans_in.ns               = i_ans_desc.ns;
+    ans_in.read_addr        = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
+    ans_in.read_bytes       = {ans_dws, 2'b00} - 13'(skip_below(i_ans_desc.first_be[2:0]))
+        - 13'(skip_above(ans_end_be));
+    ans_in.cost             = i_ans_desc.cost;
+  end
+
   // TAKE
   // The descriptor is popped while its context row is read. The pop looks only at
   // registered state, and a descriptor that cannot move on reads its row again, so the
-  // row is on the RAM output in the cycle it moves.
+  // row is on the RAM output in the cycle it moves. Answer-only reads from ord share the
+  // stage and take turns with the descriptors. The answer kind is read from the read state
+  // when the answer moves on, which is the point where containment can no longer change it.
   logic      take_valid_r;
   cpl_desc_t take_desc_r;
+  logic      take_ans_r;  // the stage holds an answer-only read
+  ans_t      take_ans_fields_r;
   logic      take_all_ones_r;
+  logic      take_orphan;
+  answer_e   take_kind;
   logic      take_move;
+  logic      take_drop;
   logic      take_hold;
+  logic      pick_ans;
+  logic      prefer_ans_r;
   logic      read_valid_r;
+  logic      plan_free;
   logic      head_room;
+  logic      discard_r;
+  logic      release_free;
 
   // Ordering fields are used by ord only
   logic      unused_head;
 
-  assign unused_head = ^{i_head.bypass, i_head.stamp, take_desc_r.bypass, take_desc_r.stamp};
+  assign unused_head = ^{i_head.bypass, i_head.stamp, i_head.kind, take_desc_r.bypass,
+                         take_desc_r.stamp, take_desc_r.kind};
 
-  assign take_move = take_valid_r && !read_valid_r && head_room;
-  assign take_hold = take_valid_r && !take_move;
-  assign o_head_pop = i_head_valid && !take_hold;
+  assign take_orphan = !take_ans_r && i_read_orphan[take_desc_r.head_tag];
+  assign take_kind = answer_e'(i_read_kind[take_desc_r.head_tag]);
+  assign take_move = take_valid_r && !take_orphan && plan_free && head_room && !discard_r
+      && !i_event_near;
+  assign take_drop = take_valid_r && take_orphan && release_free;
+  assign take_hold = take_valid_r && !take_move && !take_drop;
+  assign pick_ans = i_ans_valid && (!i_head_valid || prefer_ans_r);
+  assign o_head_pop = i_head_valid && !pick_ans && !take_hold;
+  assign o_ans_pop = pick_ans && !take_hold;
   assign context_ren = i_rst_n && (o_head_pop || take_hold);
   assign context_raddr = take_hold ? take_desc_r.head_tag : i_head.head_tag;
+  assign o_commit = take_move && !take_ans_r;
+  assign o_commit_tag = take_desc_r.head_tag;
 
+  // An answer-only read waiting here when the requester side fails is dropped with it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_valid_r <= 1'b0;
+      prefer_ans_r <= 1'b0;
     end else begin
-      take_valid_r <= o_head_pop || take_hold;
+      take_valid_r <= o_head_pop || o_ans_pop || (take_hold && !(i_event_near && take_ans_r));
+      if (o_head_pop || o_ans_pop) begin
+        prefer_ans_r <= o_head_pop;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (o_head_pop) begin
-      take_desc_r     <= i_head;
+      take_desc_r <= i_head;
+    end
+    if (o_ans_pop) begin
+      take_ans_fields_r <= ans_in;
+    end
+    if (o_head_pop || o_ans_pop) begin
+      take_ans_r      <= o_ans_pop;
       take_all_ones_r <= i_all_ones;
     end
   end
@@ -255,28 +359,37 @@ module tnb_npt_emit
   logic  [ADDR_W-1:0] plan_next_addr;
   logic               cpl_take;
 
+  answer_e     read_kind;
+  logic [11:0] read_base_addr;
+  logic [12:0] read_base_bytes;
+
   always_comb begin
+    read_kind       = take_ans_r ? ANSWER_SYNTH : take_kind;
+    read_base_addr  = take_ans_r ? take_ans_fields_r.read_addr : context_row.read_addr;
+    read_base_bytes = take_ans_r ? take_ans_fields_r.read_bytes : context_row.read_bytes;
+
     read_nxt                = '0;
-    read_nxt.from_buffer    = (take_desc_r.kind == ANSWER_DATA);
+    read_nxt.from_buffer    = (read_kind == ANSWER_DATA);
     read_nxt.has_data       = read_nxt.from_buffer || take_all_ones_r;
     read_nxt.ep             = read_nxt.from_buffer && take_desc_r.poisoned;
     read_nxt.status         = CPL_SC;
     read_nxt.mps256         = (mps_bytes(i_near_cfg.mps) == 9'd256);
     read_nxt.completer_id   = i_near_cfg.id;
-    read_nxt.requester_id   = context_row.requester_id;
-    read_nxt.tag            = context_row.tag;
-    read_nxt.tc             = context_row.tc;
-    read_nxt.ido            = context_row.ido;
-    read_nxt.ro             = context_row.ro;
-    read_nxt.ns             = context_row.ns;
+    read_nxt.requester_id   = take_ans_r ? take_ans_fields_r.requester_id : context_row.requester_id;
+    read_nxt.tag            = take_ans_r ? take_ans_fields_r.tag : context_row.tag;
+    read_nxt.tc             = take_ans_r ? take_ans_fields_r.tc : context_row.tc;
+    read_nxt.ido            = take_ans_r ? take_ans_fields_r.ido : context_row.ido;
+    read_nxt.ro             = take_ans_r ? take_ans_fields_r.ro : context_row.ro;
+    read_nxt.ns             = take_ans_r ? take_ans_fields_r.ns : context_row.ns;
     read_nxt.head_tag       = take_desc_r.head_tag;
     read_nxt.head_last_line = link_last_line_r[take_desc_r.head_tag];
     read_nxt.head_next      = link_next_r[take_desc_r.head_tag];
-    read_nxt.end_addr       = ADDR_W'(context_row.read_addr) + context_row.read_bytes;
-    read_nxt.last_addr      = ADDR_W'(context_row.read_addr) + context_row.read_bytes - 1'b1;
+    read_nxt.end_addr       = ADDR_W'(read_base_addr) + read_base_bytes;
+    read_nxt.last_addr      = ADDR_W'(read_base_addr) + read_base_bytes - 1'b1;
+    read_nxt.answer_only    = take_ans_r;
 
     // A synthesized answer is all-ones data or one Completer Abort
-    case (take_desc_r.kind)
+    case (read_kind)
       ANSWER_UR: begin
         read_nxt.status   = CPL_UR;
         read_nxt.has_data = 1'b0;
@@ -307,9 +420,13 @@ module tnb_npt_emit
   end
 
   assign plan_move = read_valid_r && cpl_take;
+  assign plan_free = !read_valid_r || (plan_move && plan_last);
 
+  // A failed requester side ends the split at once
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else if (i_event_near) begin
       read_valid_r <= 1'b0;
     end else if (take_move) begin
       read_valid_r <= 1'b1;
@@ -321,7 +438,7 @@ module tnb_npt_emit
   always_ff @(posedge i_clk) begin
     if (take_move) begin
       read_r       <= read_nxt;
-      plan_addr_r  <= ADDR_W'(context_row.read_addr);
+      plan_addr_r  <= ADDR_W'(read_base_addr);
       plan_first_r <= 1'b1;
     end else if (plan_move) begin
       plan_addr_r  <= plan_next_addr;
@@ -362,6 +479,8 @@ module tnb_npt_emit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cpl_valid_r <= 1'b0;
+    end else if (i_event_near) begin
       cpl_valid_r <= 1'b0;
     end else if (cpl_take) begin
       cpl_valid_r <= plan_move;
@@ -427,6 +546,7 @@ module tnb_npt_emit
     hdr_in.beats          = cpl_read_r.has_data ? BEATS_W'(cpl_beats) : '0;
     hdr_in.last_dw        = cpl_read_r.has_data ? cpl_last_dw : '0;
     hdr_in.first          = cpl_first_r;
+    hdr_in.answer_only    = cpl_read_r.answer_only;
     hdr_in.head_tag       = cpl_read_r.head_tag;
 
     cmd_in                = '0;
@@ -454,6 +574,9 @@ module tnb_npt_emit
   logic       [              CMD_W-1:0] cmd_data;
   seq_cmd_t                             cmd_head;
   logic                                 cmd_pop;
+  logic                                 cmd_drop;
+  logic                                 hdr_drop_full;
+  logic                                 hdr_drop_empty;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_free;
 
@@ -465,7 +588,7 @@ module tnb_npt_emit
       .i_rst_n(i_rst_n),
       .i_push (cpl_push),
       .i_data (hdr_in),
-      .i_pop  (i_fcpl_pop),
+      .i_pop  (i_fcpl_pop || hdr_drop_full || hdr_drop_empty),
       .o_valid(hdr_valid),
       .o_data (hdr_data),
       .o_full (hdr_full),
@@ -481,7 +604,7 @@ module tnb_npt_emit
       .i_rst_n(i_rst_n),
       .i_push (cpl_push),
       .i_data (cmd_in),
-      .i_pop  (cmd_pop),
+      .i_pop  (cmd_pop || cmd_drop),
       .o_valid(cmd_valid),
       .o_data (cmd_data),
       .o_full (cmd_full),
@@ -499,6 +622,9 @@ module tnb_npt_emit
   logic                   tag_done;
   logic                   head_done;
   logic [      TAG_W-1:0] done_tag;
+  logic                   seq_busy;
+  logic                   data_idle;
+  logic                   pld_drop;
 
   tnb_npt_emit_data #(
       .PLD_DEPTH(PLD_DEPTH)
@@ -517,7 +643,10 @@ module tnb_npt_emit
       .i_cmd_head_next     (cmd_head.head_next),
       .i_cmd_line          (cmd_head.line),
       .i_cmd_shift         (cmd_head.shift),
+      .i_cmd_hold          (discard_r || i_event_near),
       .o_cmd_pop           (cmd_pop),
+      .o_seq_busy          (seq_busy),
+      .o_idle              (data_idle),
       .o_link_tag          (link_tag),
       .i_link_next         (link_next_r[link_tag]),
       .i_link_last_line    (link_last_line_r[link_tag]),
@@ -531,7 +660,7 @@ module tnb_npt_emit
       .o_cpl_done          (cpl_done),
       .o_pld_valid         (o_fcpl_pld_valid),
       .o_pld_data          (o_fcpl_pld_data),
-      .i_pld_pop           (i_fcpl_pld_pop),
+      .i_pld_pop           (i_fcpl_pld_pop || pld_drop),
       .o_pld_count         (pld_count)
   );
 
@@ -543,11 +672,12 @@ module tnb_npt_emit
     if (!i_rst_n) begin
       ready_r <= '0;
     end else begin
-      ready_r <= ready_r + HDR_COUNT_W'(cpl_done) - HDR_COUNT_W'(i_fcpl_pop);
+      ready_r <= ready_r + HDR_COUNT_W'(cpl_done) - HDR_COUNT_W'(i_fcpl_pop)
+          - HDR_COUNT_W'(hdr_drop_full);
     end
   end
 
-  assign o_fcpl_valid   = (ready_r != '0);
+  assign o_fcpl_valid   = (ready_r != '0) && !discard_r && !i_event_near;
   assign o_fcpl_hdr     = {32'h0, hdr_head.hdr};
   assign o_fcpl_beats   = hdr_head.beats;
   assign o_fcpl_last_dw = hdr_head.last_dw;
@@ -560,6 +690,8 @@ module tnb_npt_emit
   logic [$clog2(STARTED_DEPTH+1)-1:0] started_count;
   logic [$clog2(STARTED_DEPTH+1)-1:0] started_free;
   logic                               answer_start;
+  logic                               started_ans;
+  logic                               started_drop;
   logic                               answer_started_r;
   logic [                  TAG_W-1:0] answer_started_tag_r;
 
@@ -570,8 +702,8 @@ module tnb_npt_emit
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_fcpl_pop),
-      .i_data ({hdr_head.first, hdr_head.head_tag}),
-      .i_pop  (i_fcpl_started),
+      .i_data ({hdr_head.first, hdr_head.answer_only, hdr_head.head_tag}),
+      .i_pop  (i_fcpl_started || started_drop),
       .o_valid(started_valid),
       .o_data (started_data),
       .o_full (started_full),
@@ -579,13 +711,16 @@ module tnb_npt_emit
       .o_free (started_free)
   );
 
-  assign answer_start = i_fcpl_started && started_data[TAG_W];
+  // Headers popped before the requester side failed are dropped by the egress and never start
+  assign answer_start = i_fcpl_started && started_data[TAG_W+1];
+  assign started_ans  = started_data[TAG_W];
+  assign started_drop = discard_r && started_valid && !i_fcpl_started;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answer_started_r <= 1'b0;
     end else begin
-      answer_started_r <= answer_start;
+      answer_started_r <= answer_start && !started_ans && !discard_r && !i_event_near;
     end
   end
 
@@ -603,23 +738,36 @@ module tnb_npt_emit
   // is released only once its lines are read and the first completion of its answer
   // has started on TX, so that the started report always names a read still held.
   // Answers pass both points in the order they were taken.
-  logic [     TAG_W-1:0] head_ring_r    [HEADS];
+  // An answer-only read has a ring entry too, and its release carries its cost.
+  ring_t                 head_ring_r    [HEADS];
+  ring_t                 ring_head;
   logic [HEAD_PTR_W-1:0] head_push_r;
   logic [HEAD_PTR_W-1:0] head_done_r;
   logic [HEAD_PTR_W-1:0] head_start_r;
   logic [HEAD_PTR_W-1:0] head_release_r;
   logic                  head_release;
+  logic                  ring_drop;
   logic                  release_r;
+  logic                  release_drop_r;
+  logic                  release_ans_r;
   logic [     TAG_W-1:0] release_tag_r;
 
   assign head_room = (HEAD_PTR_W'(head_push_r - head_release_r) != HEAD_PTR_W'(HEADS));
+  assign ring_head = head_ring_r[head_release_r[HEAD_PTR_W-2:0]];
   // A later piece's release goes first, and the head waits for a free cycle
   assign head_release = (head_release_r != head_done_r) && (head_release_r != head_start_r)
-      && !tag_done;
+      && !tag_done && !discard_r && !i_event_near;
+  // After a failure of the requester side the reads taken are let go without an answer, once
+  // the walk has stopped reading their lines
+  assign ring_drop = discard_r && (head_release_r != head_push_r) && data_idle && !tag_done;
+  assign release_free = !tag_done && !head_release && !ring_drop;
 
   always_ff @(posedge i_clk) begin
     if (take_move) begin
-      head_ring_r[head_push_r[HEAD_PTR_W-2:0]] <= take_desc_r.head_tag;
+      head_ring_r[head_push_r[HEAD_PTR_W-2:0]] <= '{
+          answer_only: take_ans_r,
+          value: take_ans_r ? TAG_W'(take_ans_fields_r.cost) : take_desc_r.head_tag
+      };
     end
   end
 
@@ -632,43 +780,89 @@ module tnb_npt_emit
       release_r      <= 1'b0;
     end else begin
       head_push_r    <= head_push_r + HEAD_PTR_W'(take_move);
-      head_done_r    <= head_done_r + HEAD_PTR_W'(head_done);
-      head_start_r   <= head_start_r + HEAD_PTR_W'(answer_start);
-      head_release_r <= head_release_r + HEAD_PTR_W'(head_release);
-      release_r      <= tag_done || head_release;
+      head_done_r    <= discard_r ? head_push_r : head_done_r + HEAD_PTR_W'(head_done);
+      head_start_r   <= discard_r ? head_push_r : head_start_r + HEAD_PTR_W'(answer_start);
+      head_release_r <= head_release_r + HEAD_PTR_W'(head_release || ring_drop);
+      release_r      <= tag_done || head_release || (ring_drop && !ring_head.answer_only)
+          || take_drop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tag_done) begin
-      release_tag_r <= done_tag;
-    end else if (head_release) begin
-      release_tag_r <= head_ring_r[head_release_r[HEAD_PTR_W-2:0]];
+      release_tag_r  <= done_tag;
+      release_drop_r <= 1'b0;
+      release_ans_r  <= 1'b0;
+    end else if (head_release || ring_drop) begin
+      release_tag_r  <= ring_head.value;
+      release_drop_r <= ring_drop;
+      release_ans_r  <= ring_head.answer_only;
+    end else if (take_drop) begin
+      release_tag_r  <= take_desc_r.head_tag;
+      release_drop_r <= 1'b1;
+      release_ans_r  <= 1'b0;
     end
   end
 
   assign o_release_valid = release_r;
   assign o_release_tag   = release_tag_r;
+  assign o_release_drop  = release_drop_r;
+  assign o_release_ans   = release_ans_r;
+
+  // DISCARD
+  // From a failure of the requester side, only the TLP being written into the payload FIFO is
+  // finished. Every header not yet popped is dropped here with its beats, after the beats the
+  // egress owes for headers it has popped, which it drops and pops itself.
+  localparam int OWED_W = PLD_COUNT_W + 1;
+
+  logic [OWED_W-1:0] owed_r;  // beats of popped headers still in the payload FIFO
+  logic [OWED_W-1:0] drop_beats_r;  // beats of dropped headers still in the payload FIFO
+  logic              discard_done;
+
+  assign hdr_drop_full = discard_r && (ready_r != '0);
+  assign hdr_drop_empty = discard_r && (ready_r == '0) && hdr_valid && data_idle;
+  assign cmd_drop = discard_r && cmd_valid && !seq_busy;
+  assign pld_drop = discard_r && (drop_beats_r != '0) && (owed_r == '0);
+  assign discard_done = !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid && data_idle
+      && !o_fcpl_pld_valid && !started_valid && (head_release_r == head_push_r)
+      && (drop_beats_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r    <= 1'b0;
+      owed_r       <= '0;
+      drop_beats_r <= '0;
+    end else begin
+      if (i_event_near) begin
+        discard_r <= 1'b1;
+      end else if (discard_done) begin
+        discard_r <= 1'b0;
+      end
+      owed_r <= owed_r + (i_fcpl_pop ? OWED_W'(hdr_head.beats) : '0) - OWED_W'(i_fcpl_pld_pop);
+      drop_beats_r <= drop_beats_r + (hdr_drop_full ? OWED_W'(hdr_head.beats) : '0)
+          - OWED_W'(pld_drop);
+    end
+  end
+
+  assign o_idle = !take_valid_r && !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid
+      && data_idle && !o_fcpl_pld_valid && !started_valid && (head_release_r == head_push_r)
+      && !discard_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Beats of headers already popped that are still in the payload FIFO
-  logic [PLD_COUNT_W:0] owed_beats_r;
-  logic [PLD_COUNT_W:0] owed_beats_now;
+  logic [OWED_W-1:0] owed_beats_now;
   logic [TAGS-1:0] held_r;  // issued and not yet released by the emission
   logic [ADDR_W-1:0] next_byte_count_r;  // Byte Count the next completion of the answer must carry
   logic [ADDR_W-1:0] cpl_delivered;
 
-  assign owed_beats_now = owed_beats_r + (i_fcpl_pop ? (PLD_COUNT_W + 1)'(hdr_head.beats) : '0);
+  assign owed_beats_now = owed_r + (i_fcpl_pop ? OWED_W'(hdr_head.beats) : '0);
   assign cpl_delivered  = ADDR_W'({cpl_length, 2'b00}) - ADDR_W'(cpl_addr_r[1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_beats_r <= '0;
-      held_r       <= '0;
+      held_r <= '0;
     end else begin
-      owed_beats_r <= owed_beats_now - (PLD_COUNT_W + 1)'(i_fcpl_pld_pop);
-      if (o_release_valid) begin
+      if (o_release_valid && !o_release_ans) begin
         held_r[o_release_tag] <= 1'b0;
       end
       if (i_issue_valid) begin
@@ -738,13 +932,12 @@ module tnb_npt_emit
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid |-> held_r[o_release_tag]);
+    o_release_valid && !o_release_ans |-> held_r[o_release_tag]);
 
   // FIFOs and the output handshake
   a_shown_with_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fcpl_valid |-> (PLD_COUNT_W + 1)'(pld_count)
-    >= owed_beats_r + (PLD_COUNT_W + 1)'(hdr_head.beats));
+    o_fcpl_valid |-> OWED_W'(pld_count) >= owed_r + OWED_W'(hdr_head.beats));
 
   a_ready_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -769,19 +962,53 @@ module tnb_npt_emit
   // Head tags pass the walk and the start in the order they were taken
   a_head_done_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_done |-> head_done_r != head_push_r
-    && done_tag == head_ring_r[head_done_r[HEAD_PTR_W-2:0]]);
+    head_done && !discard_r |-> head_done_r != head_push_r
+    && (head_ring_r[head_done_r[HEAD_PTR_W-2:0]].answer_only
+    || done_tag == head_ring_r[head_done_r[HEAD_PTR_W-2:0]].value));
 
   a_answer_start_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer_start |-> head_start_r != head_push_r
-    && started_data[TAG_W-1:0] == head_ring_r[head_start_r[HEAD_PTR_W-2:0]]);
+    answer_start && !discard_r |-> head_start_r != head_push_r
+    && started_ans == head_ring_r[head_start_r[HEAD_PTR_W-2:0]].answer_only
+    && (started_ans || started_data[TAG_W-1:0] == head_ring_r[head_start_r[HEAD_PTR_W-2:0]].value));
 
   a_head_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     HEAD_PTR_W'(head_done_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
     && HEAD_PTR_W'(head_start_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
     && HEAD_PTR_W'(head_push_r - head_release_r) <= HEAD_PTR_W'(HEADS));
+
+  // Answer-only reads and containment
+  a_ans_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_pop |-> i_ans_valid && !o_head_pop);
+
+  a_ans_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid |-> !$isunknown(
+      {i_ans_desc.length, i_ans_desc.first_be, i_ans_desc.last_be, i_ans_desc.cost}
+  ));
+
+  a_ans_read_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_move && take_ans_r |-> take_ans_fields_r.read_bytes != '0
+    && 13'(take_ans_fields_r.read_addr) + take_ans_fields_r.read_bytes <= 13'd4096);
+
+  a_commit_live_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit |-> !i_read_orphan[o_commit_tag]);
+
+  a_nothing_shown_in_discard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_r |-> !o_fcpl_valid && !take_move);
+
+  a_drop_beats_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owed_r + drop_beats_r <= OWED_W'(pld_count));
+
+  a_no_egress_pop_of_dropped_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pld_drop && i_fcpl_pld_pop));
+
+  a_one_release_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({tag_done, head_release, ring_drop, take_drop}));
 
   a_fifo_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

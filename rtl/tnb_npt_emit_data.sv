@@ -23,7 +23,10 @@ module tnb_npt_emit_data
     input  logic [      TAG_W-1:0] i_cmd_head_next,       // tag of the second piece
     input  logic [     SLOT_W-1:0] i_cmd_line,            // first line of the read
     input  logic [     LANE_W-1:0] i_cmd_shift,           // lane of the read's first DW
+    input  logic                   i_cmd_hold,            // load no further command
     output logic                   o_cmd_pop,
+    output logic                   o_seq_busy,
+    output logic                   o_idle,                // no completion in the sequencer or stages
     // links of the piece after the current one
     output logic [      TAG_W-1:0] o_link_tag,
     input  logic [      TAG_W-1:0] i_link_next,
@@ -151,7 +154,7 @@ module tnb_npt_emit_data
 
     slot_credit = !slot_emit || (credit_r != '0);
     seq_advance = seq_valid_r && slot_credit && !(slot_rd && i_rd_stall);
-    seq_load = i_cmd_valid && (!seq_valid_r || (seq_advance && slot_done));
+    seq_load = i_cmd_valid && !i_cmd_hold && (!seq_valid_r || (seq_advance && slot_done));
   end
 
   assign o_cmd_pop  = seq_load;
@@ -275,6 +278,9 @@ module tnb_npt_emit_data
   end
 
   assign o_cpl_done = beat_done_r;
+  assign o_seq_busy = seq_valid_r;
+  assign o_idle = !seq_valid_r && !line_rd_r && !line_emit_r && !line_done_r && !beat_emit_r
+      && !beat_done_r;
 
   // PAYLOAD FIFO
   logic                   pld_full;

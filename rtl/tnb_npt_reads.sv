@@ -23,8 +23,21 @@ module tnb_npt_reads
     input  logic      [    TAG_W-1:0] i_expired_head,
     input  logic                      i_release,             // tag released a cycle ago
     input  logic      [    TAG_W-1:0] i_release_head,
+    input  logic                      i_release_drop,        // the read was orphaned, no answer
+    input  logic                      i_ans_release,         // an answer-only read has started
+    input  logic      [   COST_W-1:0] i_ans_cost,
     input  logic                      i_answer_started,
     input  logic      [    TAG_W-1:0] i_answer_started_tag,
+    input  logic                      i_commit,              // answer taken by the emission
+    input  logic      [    TAG_W-1:0] i_commit_tag,
+    input  logic                      i_event_near,          // requester side failed
+    input  logic                      i_event_far,           // only the completer side failed
+    output logic                      o_completing,          // read of i_written_head is whole
+    output logic      [     TAGS-1:0] o_synth_heads,         // reads given ANSWER_SYNTH now
+    output logic      [     TAGS-1:0] o_live_after,          // reads open after this cycle
+    output logic      [TAGS-1:0][1:0] o_read_kind,
+    output logic      [     TAGS-1:0] o_read_orphan,
+    output logic                      o_idle,
     output logic                      o_end_error,           // read of i_checked_head ends
     output logic                      o_end_expired,         // read of i_expired_head ends
     output logic                      o_release_ok,
@@ -80,6 +93,10 @@ module tnb_npt_reads
   logic [TAGS-1:0] read_ro_nxt;
   logic [TAGS-1:0] read_started_r;  // first completion taken by the near TX
   logic [TAGS-1:0] read_started_nxt;
+  logic [TAGS-1:0] read_committed_r;  // answer taken by the emission, kind final
+  logic [TAGS-1:0] read_committed_nxt;
+  logic [TAGS-1:0] read_orphan_r;  // requester side failed, popped without an answer
+  logic [TAGS-1:0] read_orphan_nxt;
 
   // ENDINGS AND RELEASES
   // The data of the last piece and the check come first, so an expiry of a read ended in the
@@ -95,10 +112,13 @@ module tnb_npt_reads
         && !(o_end_error && (i_checked_head == i_expired_head));
 
     o_release_ok = i_release && (read_state_r[i_release_head] == READ_QUEUED);
-    o_release_last = o_release_ok && (read_kind_r[i_release_head] == ANSWER_DATA)
-        && (read_held_r[i_release_head] == PIECES_ONE);
-    o_release_pinned = o_release_ok && (read_kind_r[i_release_head] != ANSWER_DATA);
+    o_release_last = o_release_ok && !i_release_drop
+        && (read_kind_r[i_release_head] == ANSWER_DATA) && (read_held_r[i_release_head] == PIECES_ONE);
+    o_release_pinned = o_release_ok
+        && (i_release_drop || (read_kind_r[i_release_head] != ANSWER_DATA));
   end
+
+  assign o_completing = completing;
 
   // DESCRIPTOR PICK
   // Up to three reads can be answered in one cycle, so each waits in READ_DUE and a find-first
@@ -144,13 +164,18 @@ module tnb_npt_reads
 
   // ANSWER COST
   // Kept under the head tag from the first issue and handed back when the read is let go,
-  // which happens for at most one read per cycle
+  // which happens for at most one read per cycle. An answer-only read comes through the same
+  // release port, so the two never meet. Nothing is handed back once the requester side has
+  // failed, because its grant counter clears the budget in the function reset.
   logic [COST_W-1:0] read_cost_r          [TAGS];
   logic              read_freed;
+  logic              cost_back;
   logic              cost_release_valid_r;
   logic [COST_W-1:0] cost_release_r;
 
   assign read_freed = o_release_pinned || o_release_last;
+  assign cost_back = ((read_freed && !read_orphan_r[i_release_head]) || i_ans_release)
+      && !i_event_near;
 
   always_ff @(posedge i_clk) begin
     if (i_open) begin
@@ -162,12 +187,14 @@ module tnb_npt_reads
     if (!i_rst_n) begin
       cost_release_valid_r <= 1'b0;
     end else begin
-      cost_release_valid_r <= read_freed;
+      cost_release_valid_r <= cost_back;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_freed) begin
+    if (i_ans_release) begin
+      cost_release_r <= i_ans_cost;
+    end else if (read_freed) begin
       cost_release_r <= read_cost_r[i_release_head];
     end
   end
@@ -189,6 +216,8 @@ module tnb_npt_reads
       read_poisoned_nxt[r] = read_poisoned_r[r];
       read_ro_nxt[r]       = read_ro_r[r];
       read_started_nxt[r]  = read_started_r[r];
+      read_committed_nxt[r] = read_committed_r[r];
+      read_orphan_nxt[r]   = read_orphan_r[r];
 
       if (i_written && (i_written_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
         read_open_nxt[r] = read_open_r[r] - 1'b1;
@@ -208,6 +237,8 @@ module tnb_npt_reads
         read_poisoned_nxt[r] = 1'b0;
         read_ro_nxt[r]       = i_issue_ro;
         read_started_nxt[r]  = 1'b0;
+        read_committed_nxt[r] = 1'b0;
+        read_orphan_nxt[r]   = 1'b0;
       end else if (i_add && (i_add_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
         read_open_nxt[r]   = read_open_nxt[r] + 1'b1;
         read_held_nxt[r]   = read_held_r[r] + 1'b1;
@@ -243,6 +274,29 @@ module tnb_npt_reads
       if (i_answer_started && (i_answer_started_tag == TAG_W'(r))) begin
         read_started_nxt[r] = 1'b1;
       end
+
+      if (i_commit && (i_commit_tag == TAG_W'(r))) begin
+        read_committed_nxt[r] = 1'b1;
+      end
+
+      // CONTAINMENT
+      // The event comes last, so a read that completes, ends or is taken by the emission in the
+      // same cycle is judged by the state it has just reached
+      o_synth_heads[r] = 1'b0;
+      if (i_event_near) begin
+        if (read_state_nxt[r] == READ_WAIT) begin
+          read_state_nxt[r] = READ_FREE;
+        end else if (read_state_nxt[r] != READ_FREE) begin
+          read_orphan_nxt[r] = 1'b1;
+        end
+      end else if (i_event_far && (read_state_nxt[r] != READ_FREE) && !read_committed_nxt[r]) begin
+        o_synth_heads[r] = 1'b1;
+        read_kind_nxt[r] = ANSWER_SYNTH;
+        if (read_state_nxt[r] == READ_WAIT) begin
+          read_state_nxt[r] = READ_DUE;
+        end
+      end
+      o_live_after[r] = (read_state_nxt[r] != READ_FREE);
     end
   end
 
@@ -267,12 +321,26 @@ module tnb_npt_reads
     read_started_r  <= read_started_nxt;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_committed_r <= '0;
+      read_orphan_r    <= '0;
+    end else begin
+      read_committed_r <= read_committed_nxt;
+      read_orphan_r    <= read_orphan_nxt;
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < TAGS; r++) begin
       o_open_reads[r]     = (read_state_r[r] != READ_FREE);
       o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
+      o_read_kind[r]      = read_kind_r[r];
     end
   end
+
+  assign o_read_orphan = read_orphan_r;
+  assign o_idle        = (o_open_reads == '0);
 
   // UNUSED BITS
   // The answer-started flags are kept for containment
@@ -325,6 +393,48 @@ module tnb_npt_reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_freed |-> read_state_r[i_release_head] == READ_QUEUED
       && read_state_nxt[i_release_head] == READ_FREE);
+
+  a_drop_orphan_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_ok && i_release_drop |-> read_orphan_r[i_release_head]);
+
+  a_one_release_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_release && i_ans_release));
+
+  a_commit_queued_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit |-> read_state_r[i_commit_tag] == READ_QUEUED && !read_committed_r[i_commit_tag]
+      && !read_orphan_r[i_commit_tag]);
+
+  a_one_event_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_event_near && i_event_far));
+
+  // A read given the synthesized response is still open with that kind, and a committed read
+  // keeps its kind
+  logic [TAGS-1:0] synth_heads_r;
+  logic [TAGS-1:0] synth_kind;
+
+  always_ff @(posedge i_clk) begin
+    synth_heads_r <= o_synth_heads;
+  end
+
+  always_comb begin
+    for (int r = 0; r < TAGS; r++) begin
+      synth_kind[r] = (read_kind_r[r] == ANSWER_SYNTH) && (read_state_r[r] != READ_FREE);
+    end
+  end
+
+  a_synth_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> (synth_heads_r & ~synth_kind) == '0);
+
+  a_committed_kind_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_committed_r != '0 |-> (o_synth_heads & read_committed_r) == '0);
+
+  a_no_cost_after_near_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_near |=> !o_cost_release_valid);
 
   a_data_release_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,9 +30,20 @@ module tnb_npt_tags
     output logic                          o_desc_valid,
     output cpl_desc_t                     o_desc,
     input  logic                          i_release_valid,
-    input  logic       [       TAG_W-1:0] i_release_tag,
+    input  logic       [       TAG_W-1:0] i_release_tag,         // cost of an answer-only read
+    input  logic                          i_release_drop,
+    input  logic                          i_release_ans,
     input  logic                          i_answer_started,
     input  logic       [       TAG_W-1:0] i_answer_started_tag,
+    input  logic                          i_commit,
+    input  logic       [       TAG_W-1:0] i_commit_tag,
+    input  logic                          i_event,
+    input  logic                          i_near_fail,
+    input  logic                          i_far_fail,
+    input  logic                          i_far_link,
+    output logic       [   TAGS-1:0][1:0] o_read_kind,
+    output logic       [        TAGS-1:0] o_read_orphan,
+    output logic                          o_reads_idle,
     output logic                          o_cost_release_valid,
     output logic       [      COST_W-1:0] o_cost_release
 );
@@ -127,6 +138,18 @@ module tnb_npt_tags
       end
     end
   end
+
+  // CONTAINMENT EVENT
+  // A failed requester side orphans every read. A failed completer side alone gives every read
+  // not yet taken by the emission the synthesized response. A link down or hot reset of the
+  // completer side also frees the outstanding tags, because no completion can follow it.
+  logic event_near;
+  logic event_far;
+  logic event_link;
+
+  assign event_near = i_event && i_near_fail;
+  assign event_far  = i_event && i_far_fail && !i_near_fail;
+  assign event_link = i_event && i_far_fail && i_far_link;
 
   // ISSUE
   // The read being issued is remembered by its first piece. When it ends early the egress is
@@ -346,6 +369,8 @@ module tnb_npt_tags
 
   // RELEASE
   logic             release_valid_r;
+  logic             release_drop_r;
+  logic             release_ans_r;
   logic [TAG_W-1:0] release_tag_r;
   logic [TAG_W-1:0] release_head_r;
   logic             release_ok;
@@ -356,12 +381,14 @@ module tnb_npt_tags
     if (!i_rst_n) begin
       release_valid_r <= 1'b0;
     end else begin
-      release_valid_r <= i_release_valid;
+      release_valid_r <= i_release_valid && !(event_near && i_release_ans);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_release_valid) begin
+      release_drop_r <= i_release_drop;
+      release_ans_r  <= i_release_ans;
       release_tag_r  <= i_release_tag;
       release_head_r <= head_r[i_release_tag];
     end
@@ -408,6 +435,9 @@ module tnb_npt_tags
   logic            end_b;
   logic [TAGS-1:0] open_reads;
   logic [TAGS-1:0] answered_reads;
+  logic            completing;
+  logic [TAGS-1:0] synth_heads;
+  logic [TAGS-1:0] live_after;
 
   tnb_npt_reads u_reads (
       .i_clk               (i_clk),
@@ -429,10 +459,23 @@ module tnb_npt_tags
       .i_checked_stamp     (checked_stamp_r),
       .i_expired           (expired_valid_r),
       .i_expired_head      (expired_head_r),
-      .i_release           (release_valid_r),
+      .i_release           (release_valid_r && !release_ans_r),
       .i_release_head      (release_head_r),
+      .i_release_drop      (release_drop_r),
+      .i_ans_release       (release_valid_r && release_ans_r),
+      .i_ans_cost          (COST_W'(release_tag_r)),
       .i_answer_started    (i_answer_started),
       .i_answer_started_tag(i_answer_started_tag),
+      .i_commit            (i_commit),
+      .i_commit_tag        (i_commit_tag),
+      .i_event_near        (event_near),
+      .i_event_far         (event_far),
+      .o_completing        (completing),
+      .o_synth_heads       (synth_heads),
+      .o_live_after        (live_after),
+      .o_read_kind         (o_read_kind),
+      .o_read_orphan       (o_read_orphan),
+      .o_idle              (o_reads_idle),
       .o_end_error         (end_a),
       .o_end_expired       (end_b),
       .o_release_ok        (release_ok),
@@ -447,8 +490,11 @@ module tnb_npt_tags
   );
 
   always_comb begin
-    abandon_nxt = issuing_r && ((end_a && (checked_head_r == issue_head_r))
-        || (end_b && (expired_head_r == issue_head_r))) && !(i_issue_valid && i_issue.last);
+    // An event ends the read being issued, also one whose first piece is issued in its cycle
+    abandon_nxt = ((issuing_r && ((end_a && (checked_head_r == issue_head_r))
+        || (end_b && (expired_head_r == issue_head_r))))
+        || (i_event && (issuing_r || (i_issue_valid && i_issue.first))))
+        && !(i_issue_valid && i_issue.last);
 
     issuing_nxt = issuing_r;
     if (abandon_nxt) begin
@@ -473,6 +519,12 @@ module tnb_npt_tags
       issue_head_r <= o_tag;
     end
   end
+
+  // A far error accepted in the cycle the requester side fails has no read left to answer, so
+  // its tag is freed with it unless the read already ended and holds a descriptor
+  logic near_error_free;
+
+  assign near_error_free = event_near && check_error && !live_after[head_r[cpl_tag]];
 
   // TAG NEXT STATE
   // Events on one tag apply in a fixed order: buffer write, issue, check, abort, end of its
@@ -532,6 +584,11 @@ module tnb_npt_tags
         end
       end
 
+      // A whole read pins its tags until the emission lets them go
+      if (completing && (head_nxt[t] == written_head_r) && (tag_state_nxt[t] == TAG_DONE)) begin
+        pin_nxt[t] = 1'b1;
+      end
+
       if ((end_a && (head_nxt[t] == checked_head_r)) || (end_b && (head_nxt[t] == expired_head_r)))
       begin
         if (TAG_W'(t) == head_nxt[t]) begin
@@ -561,12 +618,35 @@ module tnb_npt_tags
         due_slot_nxt[t]  = wheel_slot[wheel_r[t]] + TIMEOUT_SLOTS;
       end
 
+      // Every read still waiting for data ends here. A head tag pinned at the event is the head
+      // of a read given the synthesized response. Unpinned tags that are done belong to reads
+      // still waiting, so they are let go.
+      if (near_error_free && (cpl_tag == TAG_W'(t))) begin
+        pin_nxt[t]       = 1'b0;
+        tag_state_nxt[t] = TAG_IDLE;
+      end
+      if (synth_heads[t]) begin
+        pin_nxt[t] = 1'b1;
+      end
+      if (i_event && (i_near_fail || i_far_fail)) begin
+        if (tag_state_nxt[t] inside {TAG_ISSUED, TAG_PARTIAL}) begin
+          tag_state_nxt[t] = TAG_ORPHAN;
+        end else if (tag_state_nxt[t] == TAG_ARRIVED) begin
+          tag_state_nxt[t] = TAG_DRAIN;
+        end else if ((tag_state_nxt[t] == TAG_DONE) && !pin_nxt[t]) begin
+          tag_state_nxt[t] = TAG_IDLE;
+        end
+      end
+      if (event_link && (tag_state_nxt[t] inside {TAG_ORPHAN, TAG_QUAR})) begin
+        tag_state_nxt[t] = pin_nxt[t] ? TAG_DONE : TAG_IDLE;
+      end
+
       if (wheel_advance[wheel_r[t]] && (tag_state_nxt[t] == TAG_QUAR) && armed_r[t]
           && (due_slot_r[t] == wheel_slot[wheel_r[t]] + 1'b1)) begin
         tag_state_nxt[t] = pin_nxt[t] ? TAG_DONE : TAG_IDLE;
       end
 
-      if (i_np_started && (i_np_started_tag == TAG_W'(t))) begin
+      if (i_np_started && (i_np_started_tag == TAG_W'(t)) && (tag_state_nxt[t] != TAG_IDLE)) begin
         armed_nxt[t]    = 1'b1;
         wheel_nxt[t]    = wheel_active;
         due_slot_nxt[t] = wheel_slot[wheel_active] + TIMEOUT_SLOTS;
@@ -651,7 +731,8 @@ module tnb_npt_tags
     writing_count,
     writing_free,
     open_reads,
-    answered_reads
+    answered_reads,
+    live_after
   };
 
   // ASSERTIONS
@@ -694,7 +775,8 @@ module tnb_npt_tags
       o_tag_ready && !i_far_cfg.ext_tag |-> o_tag < TAG_W'(SHORT_TAGS));
 
   a_abandon_partly_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_abandon |-> $past(issuing_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_np_abandon |-> $past(issuing_r || (i_issue_valid && i_issue.first)));
 
   a_started_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -724,7 +806,26 @@ module tnb_npt_tags
 
   a_release_held_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> tag_state_r[i_release_tag] != TAG_IDLE);
+      i_release_valid && !i_release_ans |-> tag_state_r[i_release_tag] != TAG_IDLE);
+
+  // Containment
+  a_event_names_a_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> i_near_fail || i_far_fail);
+
+  a_no_free_on_release_of_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_ok |-> tag_state_r[release_tag_r] != TAG_IDLE);
+
+  // A tag held for an answer stays held while its read is open, because the descriptor names it
+  a_descriptor_tag_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (answered_reads & idle_tags) == '0);
+
+  a_no_pin_on_free_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pin_r & idle_tags) == '0);
+
+  a_event_after_link_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_link |=> (timing_tags & ~pin_r) == '0);
 
   a_release_without_data_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

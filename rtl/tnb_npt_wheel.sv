@@ -132,7 +132,6 @@ module tnb_npt_wheel
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam int US_CYCLES = 575;
   localparam int ADVANCE_GAP = 70;  // the shortest tick is 71 cycles
 
   logic [9:0] us_cycle_r;  // cycles since the last microsecond boundary
