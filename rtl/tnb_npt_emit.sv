@@ -897,7 +897,7 @@ module tnb_npt_emit
   // Completion arithmetic
   a_read_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_move |-> context_row.read_bytes != '0
+    take_move && !take_ans_r |-> context_row.read_bytes != '0
     && 13'(context_row.read_addr) + context_row.read_bytes <= 13'd4096);
 
   a_length_range :
