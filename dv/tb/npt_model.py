@@ -73,6 +73,7 @@ CPL_DESC = Packed("cpl_desc_t", [("head_tag", 7), ("kind", 2), ("poisoned", 1), 
 CFG_STATE = Packed("cfg_state_t", [
     ("bar0_base", 50), ("bar2_base", 64), ("bar4_base", 64), ("mem_enable", 1), ("master_enable", 1),
     ("mps", 3), ("mrrs", 3), ("ext_tag", 1), ("ro_enable", 1), ("ns_enable", 1), ("id", 16),
+    ("msix_enable", 1), ("msix_mask", 1),
 ])
 
 
