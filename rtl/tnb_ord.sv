@@ -2,35 +2,43 @@
 module tnb_ord
   import tnb_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_p_hdr_valid,
-    input  p_desc_t                i_p_hdr,
-    input  logic                   i_p_drop,       // counted write dropped after S3
-    input  logic                   i_pld_valid,
-    input  logic      [DATA_W-1:0] i_pld_data,
-    input  logic                   i_pld_commit,
-    input  logic                   i_pld_abort,
-    output logic      [       5:0] o_p_hdr_free,
-    output logic      [       7:0] o_pld_free,
-    output logic                   o_p_valid,
-    output p_desc_t                o_p_desc,
-    input  logic                   i_p_pop,
-    output logic                   o_pld_valid,
-    output logic      [DATA_W-1:0] o_pld_data,
-    input  logic                   i_pld_pop,
-    input  logic                   i_p_retire,     // header of a write's only or second part taken
-    input  logic                   i_np_valid,
-    input  np_desc_t               i_np_desc,
-    output logic                   o_np_valid,
-    output np_desc_t               o_np_desc,
-    input  logic                   i_np_pop,
-    output logic                   o_np_release,
-    input  logic                   i_cpld_valid,
-    input  cpl_desc_t              i_cpld_desc,
-    output logic                   o_cpld_valid,
-    output cpl_desc_t              o_cpld_desc,
-    input  logic                   i_cpld_pop
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_event,
+    input logic i_src_fail,  // side X failed in this event
+    input logic i_dst_fail,  // side Y failed in this event
+    input logic i_p_hdr_valid,
+    input p_desc_t i_p_hdr,
+    input logic i_p_drop,  // counted write dropped after S3
+    input logic i_pld_valid,
+    input logic [DATA_W-1:0] i_pld_data,
+    input logic i_pld_commit,
+    input logic i_pld_abort,
+    output logic [5:0] o_p_hdr_free,
+    output logic [7:0] o_pld_free,
+    output logic o_p_valid,
+    output p_desc_t o_p_desc,
+    input logic i_p_pop,
+    output logic o_pld_valid,
+    output logic [DATA_W-1:0] o_pld_data,
+    input logic i_pld_pop,
+    input logic i_p_retire,  // header of a write's only or second part taken
+    input logic i_np_valid,
+    input np_desc_t i_np_desc,
+    output logic o_np_valid,
+    output np_desc_t o_np_desc,
+    input logic i_np_pop,
+    input logic i_np_head_issued,  // a piece of the head read has been issued
+    output logic o_np_release,
+    output logic o_ans_valid,
+    output np_desc_t o_ans_desc,
+    input logic i_ans_pop,
+    input logic i_cpld_valid,
+    input cpl_desc_t i_cpld_desc,
+    output logic o_cpld_valid,
+    output cpl_desc_t o_cpld_desc,
+    input logic i_cpld_pop,
+    output logic o_idle
 );
 
   // SIZES
@@ -47,11 +55,12 @@ module tnb_ord
   localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
 
   // HEADER FIFO
-  logic                   hdr_full;
-  logic [HDR_COUNT_W-1:0] hdr_count;
-  logic [HDR_COUNT_W-1:0] hdr_fifo_free;
-  logic [HDR_COUNT_W-1:0] hdr_free_r;
-  logic [HDR_COUNT_W-1:0] hdr_free_nxt;
+  p_desc_t                   hdr_head;
+  logic                      hdr_full;
+  logic    [HDR_COUNT_W-1:0] hdr_count;
+  logic    [HDR_COUNT_W-1:0] hdr_fifo_free;
+  logic    [HDR_COUNT_W-1:0] hdr_free_r;
+  logic    [HDR_COUNT_W-1:0] hdr_free_nxt;
 
   tnb_fifo #(
       .WIDTH(DESC_W),
@@ -63,7 +72,7 @@ module tnb_ord
       .i_data (i_p_hdr),
       .i_pop  (i_p_pop),
       .o_valid(o_p_valid),
-      .o_data (o_p_desc),
+      .o_data (hdr_head),
       .o_full (hdr_full),
       .o_count(hdr_count),
       .o_free (hdr_fifo_free)
@@ -86,6 +95,46 @@ module tnb_ord
     end else begin
       hdr_free_r <= hdr_free_nxt;
     end
+  end
+
+  // DROP COUNT
+  // On an event every header still in the FIFO after this cycle's pop, and the one pushed in
+  // this cycle, is dropped. They are the oldest entries, so a count from the head is enough.
+  logic [HDR_COUNT_W-1:0] hdr_count_nxt;
+  logic [HDR_COUNT_W-1:0] drop_left_r;
+  logic [HDR_COUNT_W-1:0] drop_left_nxt;
+  logic                   head_drop_r;
+
+  always_comb begin
+    case ({
+      i_p_hdr_valid, i_p_pop
+    })
+      2'b10:   hdr_count_nxt = hdr_count + 1'b1;
+      2'b01:   hdr_count_nxt = hdr_count - 1'b1;
+      default: hdr_count_nxt = hdr_count;
+    endcase
+
+    drop_left_nxt = drop_left_r;
+    if (i_event) begin
+      drop_left_nxt = hdr_count_nxt;
+    end else if (i_p_pop && (drop_left_r != '0)) begin
+      drop_left_nxt = drop_left_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_left_r <= '0;
+      head_drop_r <= 1'b0;
+    end else begin
+      drop_left_r <= drop_left_nxt;
+      head_drop_r <= (drop_left_nxt != '0);
+    end
+  end
+
+  always_comb begin
+    o_p_desc      = hdr_head;
+    o_p_desc.drop = head_drop_r;
   end
 
   // PAYLOAD POINTERS
@@ -291,59 +340,101 @@ module tnb_ord
   end
 
   // NON-POSTED QUEUE
-  logic [NP_COUNT_W-1:0] np_count;
-  logic np_release_r;
+  // Dropped reads are popped here one per cycle, and reads answered only go to the tag
+  // tracker. Neither is ever shown to the egress.
+  logic     [NP_COUNT_W-1:0] np_count;
+  logic                      np_release_r;
+  logic                      np_drop_valid;
+  logic                      np_drop_pop;
+  logic                      np_pop_any;
+  logic                      np_mark_drop;
+  logic                      np_mark_answer;
+  np_desc_t                  np_head;
+
+  assign np_mark_drop   = i_event && i_src_fail;
+  assign np_mark_answer = i_event && i_dst_fail && !i_src_fail;
+  assign np_drop_pop    = np_drop_valid;
+  assign np_pop_any     = i_np_pop || i_ans_pop || np_drop_pop;
 
   tnb_ord_queue #(
       .WIDTH($bits(np_desc_t)),
       .DEPTH(NP_DEPTH)
   ) u_np_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_retire_ptr(retire_ptr_r),
-      .i_push      (i_np_valid),
-      .i_data      (i_np_desc),
-      .i_bypass    (1'b0),
-      .o_valid     (o_np_valid),
-      .o_data      (o_np_desc),
-      .i_pop       (i_np_pop),
-      .o_count     (np_count)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_retire_ptr  (retire_ptr_r),
+      .i_push        (i_np_valid),
+      .i_data        (i_np_desc),
+      .i_bypass      (1'b0),
+      .i_push_answer (i_np_desc.answer_only),
+      .i_all_eligible(1'b0),
+      .i_mark_drop   (np_mark_drop),
+      .i_mark_answer (np_mark_answer),
+      .i_keep_head   (i_np_head_issued),
+      .o_valid       (o_np_valid),
+      .o_drop_valid  (np_drop_valid),
+      .o_answer_valid(o_ans_valid),
+      .o_data        (np_head),
+      .i_pop         (np_pop_any),
+      .o_count       (np_count)
   );
+
+  always_comb begin
+    o_np_desc              = np_head;
+    o_ans_desc             = np_head;
+    o_ans_desc.answer_only = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       np_release_r <= 1'b0;
     end else begin
-      np_release_r <= i_np_pop;
+      np_release_r <= np_pop_any;
     end
   end
 
   assign o_np_release = np_release_r;
 
   // COMPLETION QUEUE
+  // An event makes every completion eligible, because the writes it waited for are dropped.
   logic [CPL_COUNT_W-1:0] cpl_count;
+  logic                   cpl_drop_valid;
+  logic                   cpl_answer_valid;
 
   tnb_ord_queue #(
       .WIDTH($bits(cpl_desc_t)),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_retire_ptr(retire_ptr_r),
-      .i_push      (i_cpld_valid),
-      .i_data      (i_cpld_desc),
-      .i_bypass    (i_cpld_desc.bypass),
-      .o_valid     (o_cpld_valid),
-      .o_data      (o_cpld_desc),
-      .i_pop       (i_cpld_pop),
-      .o_count     (cpl_count)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_retire_ptr  (retire_ptr_r),
+      .i_push        (i_cpld_valid),
+      .i_data        (i_cpld_desc),
+      .i_bypass      (i_cpld_desc.bypass),
+      .i_push_answer (1'b0),
+      .i_all_eligible(i_event),
+      .i_mark_drop   (1'b0),
+      .i_mark_answer (1'b0),
+      .i_keep_head   (1'b0),
+      .o_valid       (o_cpld_valid),
+      .o_drop_valid  (cpl_drop_valid),
+      .o_answer_valid(cpl_answer_valid),
+      .o_data        (o_cpld_desc),
+      .i_pop         (i_cpld_pop),
+      .o_count       (cpl_count)
   );
 
   // OUTPUTS
+  assign o_idle = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0);
   assign o_p_hdr_free = p_hdr_free_r;
-  assign o_pld_free   = pld_free_r;
-  assign o_pld_valid  = prefetch_valid || ram_valid_r;
-  assign o_pld_data   = prefetch_valid ? prefetch_data : ram_rdata;
+  assign o_pld_free = pld_free_r;
+  assign o_pld_valid = prefetch_valid || ram_valid_r;
+  assign o_pld_data = prefetch_valid ? prefetch_data : ram_rdata;
+
+  // The drop bit is set here on the output, and the Cpl queue is never marked
+  logic unused_marks;
+
+  assign unused_marks = ^{hdr_head.drop, cpl_drop_valid, cpl_answer_valid};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -502,6 +593,50 @@ module tnb_ord
 
   a_cpl_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpld_pop |-> o_cpld_valid);
+
+  // Containment
+  a_event_has_failed_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> i_src_fail || i_dst_fail);
+
+  a_p_drop_within_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_left_r <= hdr_count && head_drop_r == (drop_left_r != '0));
+
+  a_p_event_drops_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |=> drop_left_r == hdr_count);
+
+  a_ans_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_pop |-> o_ans_valid);
+
+  a_np_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_np_pop, i_ans_pop, np_drop_pop}
+  ));
+
+  a_np_head_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_np_valid, o_ans_valid, np_drop_valid}
+  ));
+
+  a_np_shown_unmarked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_valid |-> !o_np_desc.answer_only);
+
+  a_np_issued_head_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_np_head_issued |-> o_np_valid);
+
+  a_np_release_follows_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_np_release == $past(
+      np_pop_any
+  ));
+
+  a_cpl_never_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cpl_drop_valid && !cpl_answer_valid);
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> !o_p_valid && !o_np_valid && !o_ans_valid && !np_drop_valid && !o_cpld_valid);
 
 `endif
 

@@ -1,4 +1,4 @@
-// Flop queue whose head is offered only once its ordering stamp has been passed.
+// Flop queue whose head is offered only once its ordering stamp has been passed, with containment marks.
 module tnb_ord_queue
   import tnb_pkg::*;
 #(
@@ -9,11 +9,18 @@ module tnb_ord_queue
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
-    input  logic [ARRIVAL_W-1:0] i_retire_ptr,  // oldest arrival number not retired
+    input  logic [ARRIVAL_W-1:0] i_retire_ptr,    // oldest arrival number not retired
     input  logic                 i_push,
     input  logic [    WIDTH-1:0] i_data,
-    input  logic                 i_bypass,      // eligible at once, whatever the stamp
-    output logic                 o_valid,       // head present and eligible
+    input  logic                 i_bypass,        // eligible at once, whatever the stamp
+    input  logic                 i_push_answer,   // pushed entry is answered only
+    input  logic                 i_all_eligible,
+    input  logic                 i_mark_drop,     // every entry, the pushed one included
+    input  logic                 i_mark_answer,
+    input  logic                 i_keep_head,     // head left unmarked
+    output logic                 o_valid,         // head present, eligible and unmarked
+    output logic                 o_drop_valid,    // head present and dropped
+    output logic                 o_answer_valid,  // head present, answered only and not dropped
     output logic [    WIDTH-1:0] o_data,
     input  logic                 i_pop,
     output logic [  COUNT_W-1:0] o_count
@@ -31,6 +38,11 @@ module tnb_ord_queue
   logic [WIDTH-1:0] entry_r[DEPTH];
   logic [DEPTH-1:0] eligible_r;
   logic [DEPTH-1:0] eligible_nxt;
+  logic [DEPTH-1:0] drop_r;
+  logic [DEPTH-1:0] drop_nxt;
+  logic [DEPTH-1:0] answer_r;
+  logic [DEPTH-1:0] answer_nxt;
+  logic [DEPTH-1:0] markable;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] wr_ptr_nxt;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -52,10 +64,27 @@ module tnb_ord_queue
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
       if (i_push && (wr_ptr_r == PTR_W'(slot))) begin
-        eligible_nxt[slot] = i_bypass || stamp_passed(i_retire_ptr, i_data[ARRIVAL_W-1:0]);
+        eligible_nxt[slot] = i_bypass || i_all_eligible ||
+            stamp_passed(i_retire_ptr, i_data[ARRIVAL_W-1:0]);
       end else begin
-        eligible_nxt[slot] = eligible_r[slot] ||
+        eligible_nxt[slot] = eligible_r[slot] || i_all_eligible ||
             stamp_passed(i_retire_ptr, entry_r[slot][ARRIVAL_W-1:0]);
+      end
+    end
+  end
+
+  // CONTAINMENT MARKS
+  // A push in the cycle of a mark came in before the event, so it is marked too. The kept
+  // head is only ever a slot in use, since a pop in that cycle frees it anyway.
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      markable[slot] = !(i_keep_head && (rd_ptr_r == PTR_W'(slot)));
+      if (i_push && (wr_ptr_r == PTR_W'(slot))) begin
+        drop_nxt[slot]   = i_mark_drop;
+        answer_nxt[slot] = i_push_answer || i_mark_answer;
+      end else begin
+        drop_nxt[slot]   = drop_r[slot] || (i_mark_drop && markable[slot]);
+        answer_nxt[slot] = answer_r[slot] || (i_mark_answer && markable[slot]);
       end
     end
   end
@@ -88,17 +117,26 @@ module tnb_ord_queue
       rd_ptr_r   <= '0;
       count_r    <= '0;
       eligible_r <= '0;
+      drop_r     <= '0;
+      answer_r   <= '0;
     end else begin
       wr_ptr_r   <= wr_ptr_nxt;
       rd_ptr_r   <= rd_ptr_nxt;
       count_r    <= count_nxt;
       eligible_r <= eligible_nxt;
+      drop_r     <= drop_nxt;
+      answer_r   <= answer_nxt;
     end
   end
 
   // HEAD
-  assign o_valid = (count_r != '0) && eligible_r[rd_ptr_r];
-  assign o_data  = entry_r[rd_ptr_r];
+  logic present;
+
+  assign present = (count_r != '0);
+  assign o_valid = present && eligible_r[rd_ptr_r] && !drop_r[rd_ptr_r] && !answer_r[rd_ptr_r];
+  assign o_drop_valid = present && drop_r[rd_ptr_r];
+  assign o_answer_valid = present && answer_r[rd_ptr_r] && !drop_r[rd_ptr_r];
+  assign o_data = entry_r[rd_ptr_r];
   assign o_count = count_r;
 
   // ASSERTIONS
@@ -106,17 +144,45 @@ module tnb_ord_queue
   logic [DEPTH-1:0] occupied;
   logic [DEPTH-1:0] popped;
   logic [PTR_W-1:0] offset[DEPTH];
+  logic [DEPTH-1:0] kept;  // head slot left unmarked and not popped
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
       offset[slot]   = PTR_W'(PTR_W'(slot) - rd_ptr_r);
       occupied[slot] = (COUNT_W'(offset[slot]) < count_r);
       popped[slot]   = i_pop && (rd_ptr_r == PTR_W'(slot));
+      kept[slot]     = !markable[slot] && !popped[slot] && occupied[slot];
     end
   end
 
   a_pop_only_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pop |-> o_valid || o_drop_valid || o_answer_valid);
+
+  a_head_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_valid, o_drop_valid, o_answer_valid}
+  ));
+
+  // Marks stay until the pop, and a mark reaches every entry but the kept head
+  a_marks_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((drop_r & occupied & ~popped) & ~drop_nxt) == '0
+    && ((answer_r & occupied & ~popped) & ~answer_nxt) == '0);
+
+  a_mark_drop_reaches_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark_drop |=> ((occupied & ~$past(
+      kept
+  )) & ~drop_r) == '0);
+
+  a_mark_answer_reaches_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark_answer |=> ((occupied & ~$past(
+      kept
+  )) & ~(answer_r | drop_r)) == '0);
+
+  a_all_eligible_reaches_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_all_eligible |=> (occupied & ~eligible_r) == '0);
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
