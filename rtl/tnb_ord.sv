@@ -2,43 +2,43 @@
 module tnb_ord
   import tnb_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_event,
-    input logic i_src_fail,  // side X failed in this event
-    input logic i_dst_fail,  // side Y failed in this event
-    input logic i_p_hdr_valid,
-    input p_desc_t i_p_hdr,
-    input logic i_p_drop,  // counted write dropped after S3
-    input logic i_pld_valid,
-    input logic [DATA_W-1:0] i_pld_data,
-    input logic i_pld_commit,
-    input logic i_pld_abort,
-    output logic [5:0] o_p_hdr_free,
-    output logic [7:0] o_pld_free,
-    output logic o_p_valid,
-    output p_desc_t o_p_desc,
-    input logic i_p_pop,
-    output logic o_pld_valid,
-    output logic [DATA_W-1:0] o_pld_data,
-    input logic i_pld_pop,
-    input logic i_p_retire,  // header of a write's only or second part taken
-    input logic i_np_valid,
-    input np_desc_t i_np_desc,
-    output logic o_np_valid,
-    output np_desc_t o_np_desc,
-    input logic i_np_pop,
-    input logic i_np_head_issued,  // a piece of the head read has been issued
-    output logic o_np_release,
-    output logic o_ans_valid,
-    output np_desc_t o_ans_desc,
-    input logic i_ans_pop,
-    input logic i_cpld_valid,
-    input cpl_desc_t i_cpld_desc,
-    output logic o_cpld_valid,
-    output cpl_desc_t o_cpld_desc,
-    input logic i_cpld_pop,
-    output logic o_idle
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_event,
+    input  logic                   i_src_fail,        // side X failed in this event
+    input  logic                   i_dst_fail,        // side Y failed in this event
+    input  logic                   i_p_hdr_valid,
+    input  p_desc_t                i_p_hdr,
+    input  logic                   i_p_drop,          // counted write dropped after S3
+    input  logic                   i_pld_valid,
+    input  logic      [DATA_W-1:0] i_pld_data,
+    input  logic                   i_pld_commit,
+    input  logic                   i_pld_abort,
+    output logic      [       5:0] o_p_hdr_free,
+    output logic      [       7:0] o_pld_free,
+    output logic                   o_p_valid,
+    output p_desc_t                o_p_desc,
+    input  logic                   i_p_pop,
+    output logic                   o_pld_valid,
+    output logic      [DATA_W-1:0] o_pld_data,
+    input  logic                   i_pld_pop,
+    input  logic                   i_p_retire,        // only or second part of a write taken
+    input  logic                   i_np_valid,
+    input  np_desc_t               i_np_desc,
+    output logic                   o_np_valid,
+    output np_desc_t               o_np_desc,
+    input  logic                   i_np_pop,
+    input  logic                   i_np_head_issued,
+    output logic                   o_np_release,
+    output logic                   o_ans_valid,
+    output np_desc_t               o_ans_desc,
+    input  logic                   i_ans_pop,
+    input  logic                   i_cpld_valid,
+    input  cpl_desc_t              i_cpld_desc,
+    output logic                   o_cpld_valid,
+    output cpl_desc_t              o_cpld_desc,
+    input  logic                   i_cpld_pop,
+    output logic                   o_idle
 );
 
   // SIZES
@@ -425,11 +425,11 @@ module tnb_ord
   );
 
   // OUTPUTS
-  assign o_idle = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0);
+  assign o_idle       = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0);
   assign o_p_hdr_free = p_hdr_free_r;
-  assign o_pld_free = pld_free_r;
-  assign o_pld_valid = prefetch_valid || ram_valid_r;
-  assign o_pld_data = prefetch_valid ? prefetch_data : ram_rdata;
+  assign o_pld_free   = pld_free_r;
+  assign o_pld_valid  = prefetch_valid || ram_valid_r;
+  assign o_pld_data   = prefetch_valid ? prefetch_data : ram_rdata;
 
   // The drop bit is set here on the output, and the Cpl queue is never marked
   logic unused_marks;
@@ -439,12 +439,12 @@ module tnb_ord
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Committed TLPs still waiting for their header, with their beat counts
-  logic [BEATS_W-1:0] unpaired_beats_q[P_PLD_DEPTH];
+  logic [  BEATS_W-1:0] unpaired_beats_q  [P_PLD_DEPTH];
   logic [PLD_PTR_W-1:0] unpaired_wr_r;
   logic [PLD_PTR_W-1:0] unpaired_rd_r;
   logic [PLD_PTR_W-1:0] commit_beats;
-  logic [BEATS_W-1:0] paired_beats;
-  logic unpaired_empty;
+  logic [  BEATS_W-1:0] paired_beats;
+  logic                 unpaired_empty;
 
   // Beats described by pushed headers and not yet popped
   logic [PLD_PTR_W-1:0] described_beats_r;

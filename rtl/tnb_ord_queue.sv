@@ -1,4 +1,4 @@
-// Flop queue whose head is offered only once its ordering stamp has been passed, with containment marks.
+// Flop queue whose head is offered once its ordering stamp is passed, with containment marks.
 module tnb_ord_queue
   import tnb_pkg::*;
 #(
