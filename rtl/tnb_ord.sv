@@ -358,7 +358,8 @@ module tnb_ord
 
   tnb_ord_queue #(
       .WIDTH($bits(np_desc_t)),
-      .DEPTH(NP_DEPTH)
+      .DEPTH(NP_DEPTH),
+      .MARKS(1'b1)
   ) u_np_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -4,6 +4,7 @@ module tnb_ord_queue
 #(
     parameter  int WIDTH   = 32,                // entry, with the stamp in its low ARRIVAL_W bits
     parameter  int DEPTH   = 32,
+    parameter  bit MARKS   = 1'b0,              // drop and answer-only marks are kept
     localparam int PTR_W   = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -86,6 +87,11 @@ module tnb_ord_queue
         drop_nxt[slot]   = drop_r[slot] || (i_mark_drop && markable[slot]);
         answer_nxt[slot] = answer_r[slot] || (i_mark_answer && markable[slot]);
       end
+    end
+
+    if (!MARKS) begin
+      drop_nxt   = '0;
+      answer_nxt = '0;
     end
   end
 
