@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
-from .msg_model import MessageModel, MessageSide
+from .msg_model import BAR0_OFFSETS, MessageModel, MessageSide, in_message_space
 from .tlp_stream import TnbTlp
 
 MASK32 = 0xFFFFFFFF
@@ -130,9 +130,6 @@ EVENT_FLR = 3
 EVENT_INITIATE_FLR = 4
 EVENT_STALL = 5
 RESET_SETTLE = 300  # cycles around a reset edge in which CONT_STATUS bits 5:4 are left open
-
-# BAR0 ranges owned by the message model of a side
-MESSAGE_RANGES = ((0x200, 0x300), (0x3000, 0x4000))
 
 MSG_ERR_COR = 0x30
 MSG_ERR_NONFATAL = 0x31
@@ -320,6 +317,7 @@ class Outcome:
     answer: list = field(default_factory=list)  # completions on TX of the partner side that end a read
     answered: object = None  # ForwardedRead that the answer belongs to
     local_answer: list = field(default_factory=list)  # synthesized answer on TX of the receiving side
+    peer_writes: list = field(default_factory=list)  # PeerWrites toward the partner side, queued by the scoreboard
 
 
 # READS THROUGH A WINDOW
@@ -436,10 +434,6 @@ def split_read(address, length, first_be, last_be, size):
     return parts
 
 
-def message_offset(offset):
-    return any(low <= offset < high for low, high in MESSAGE_RANGES)
-
-
 class Containment:
     """The bridge-wide containment block: armed or contained, the event record and the drop count."""
 
@@ -455,6 +449,7 @@ class Containment:
         self.header = None  # DWs of the first TLP handled at ingress, or "open" when timing decides which
         self.dropped = 0
         self.dropped_known = True
+        self.dropped_possible = 0  # writes an event may or may not have dropped, beyond those the scoreboard bounds
         self.pending = False  # an event may fire that the model cannot place, so the record is left open
         self.in_reset = {"A": False, "B": False}
         self.reset_edge = -RESET_SETTLE
@@ -478,6 +473,13 @@ class Containment:
     def rearm(self):
         self.contained = False
         self.armed = {"A": False, "B": False}
+
+    def count_dropped(self, certain, possible):
+        """Writes dropped from the queues at an event, and writes it may have dropped."""
+        self.dropped += certain
+        if possible:
+            self.dropped_possible += possible
+            self.dropped_known = False
 
     def arm(self, name):
         if self.contained:
@@ -542,11 +544,13 @@ class Containment:
         elif offset == REG_CONT_DROPPED:
             self.dropped = 0
             self.dropped_known = True
+            self.dropped_possible = 0
 
     def settle_dropped(self, value):
         """The test has checked CONT_DROPPED against the writes it saw go missing, so the count is known again."""
         self.dropped = value
         self.dropped_known = True
+        self.dropped_possible = 0
 
 
 class SegmentEntry:
@@ -568,7 +572,6 @@ class SideState:
         self.seg_shifts = seg_shifts
         self.segments = [[SegmentEntry() for _ in range(SEGMENTS)] for _ in seg_shifts]
         self.cont = containment
-        self.messages = None  # message model of this side, which owns MESSAGE_RANGES when attached
         self.reset()
 
     # RESET
@@ -596,13 +599,11 @@ class SideState:
                 entry.valid = False
         self.rid_entries = [0] * RID_ENTRIES
         self.rid_enable = False
-        self.message = MessageSide(self.name)
+        self.message = MessageSide(self.name)  # message block, MSI-X table and PBA
         # CONT_CTRL, CPL_TIMEOUT and STALL_TIMEOUT are per side and reset with the function
         self.cpl_timeout = CPL_TIMEOUT_MAX
         self.all_ones = False
         self.stall_timeout = 0
-        if self.messages is not None:
-            self.messages.function_reset()
 
     # DERIVED STATE
     @property
@@ -736,8 +737,8 @@ class SideState:
     def bar0_read(self, offset):
         """Register value and the mask of bits that the specification pins down."""
         offset &= (1 << BAR0_SHIFT) - 4
-        if self.messages is not None and message_offset(offset):
-            return self.messages.bar0_read(offset)
+        if in_message_space(offset):
+            return self.message.read(offset), MASK32
         if self.cont is not None and REG_CONT_STATUS <= offset < REG_CONT_CTRL + 0x20 and offset != REG_CONT_CTRL:
             return self.cont.read(offset)
         if offset == REG_ID:
@@ -777,8 +778,8 @@ class SideState:
 
     def bar0_write(self, offset, data):
         offset &= (1 << BAR0_SHIFT) - 4
-        if self.messages is not None and message_offset(offset):
-            self.messages.bar0_write(offset, data)
+        if in_message_space(offset):
+            self.message.write(offset, data)
             return
         if self.cont is not None and offset in (REG_CONT_CAUSE, REG_CONT_DROPPED):
             self.cont.write(offset, data)
@@ -1011,22 +1012,34 @@ class Model:
             return refuse(CAUSE_BAR0_LENGTH)
         if item.ep and item.fmt_type in MEMORY_WRITES:
             return refuse(CAUSE_POISONED)
-        if self.msg.access(side, item, outcome):
-            return outcome
         offset = item.address - side.bars[0]
         if item.fmt_type in MEMORY_WRITES:
+            peer_write = self.msg.peer_write(side, item)
+            if peer_write is not None and self.cont.contained:
+                self.cont.ingress(item, posted=True)
+                outcome.action = "dropped, contained"
+                return outcome
+            if peer_write is not None:
+                outcome.peer_writes = [peer_write]
+                outcome.action = "peer write"
+                return outcome
             for index in range(item.length):
                 be = item.first_be if index == 0 else item.last_be
                 if be == 0xF:
                     side.bar0_write(offset + 4 * index, item.payload_dword(index))
             outcome.action = "register write"
             return outcome
-        values, cares = zip(*(side.bar0_read(offset + 4 * index) for index in range(item.length)))
+        values, cares = [], []
+        for index in range(item.length):
+            value, care = side.bar0_read(offset + 4 * index)
+            values.append(value)
+            # bits that a peer write on its way may still change are left open
+            cares.append(care & ~self.msg.unsettled(side.name, (offset + 4 * index) & BAR0_OFFSETS) & MASK32)
         outcome.completion = self.completion(
             side, item, CplStatus.SC, TlpType.CPL_DATA,
             request_byte_count(item.length, item.first_be, item.last_be),
             request_lower_address(item.address, item.first_be),
-            data=list(values), care=list(cares))
+            data=values, care=cares)
         outcome.action = "register read"
         return outcome
 
@@ -1103,10 +1116,11 @@ class Model:
     def containment_event(self, codes, uncertain=True):
         """Events of the sides in codes in one cycle; the failed sides' functions are reset."""
         self.cont.event(codes, uncertain)
+        self.cont.count_dropped(*self.msg.contain(codes))
         for name in codes:
             self.sides[name].function_reset()
         if len(codes) == 1:
-            self.message_event(self.peer(next(iter(codes))))
+            self.msg.event(self.peer(next(iter(codes))))
 
     def rearmed(self):
         self.cont.rearm()
@@ -1147,12 +1161,6 @@ class Model:
                     self.release(piece)
             elif piece.state in ("complete", "failed"):
                 self.release(piece)
-
-    def message_event(self, live):
-        """The live side raises EVENT_VECTOR through its message model."""
-        messages = self.sides[live].messages
-        if messages is not None:
-            messages.containment_event()
 
     # TAG TRACKER
     def piece_request(self, piece, tag):

@@ -1,10 +1,11 @@
 from itertools import count
 
-from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
+from cocotbext.pcie.core.tlp import TlpAttr, TlpType
 
 from .tlp_stream import TnbTlp
 
 MASK32 = 0xFFFFFFFF
+BAR0_OFFSETS = 0x3FFC  # DW offsets inside the 16 KB BAR0
 
 # MESSAGE BLOCK OFFSETS
 REG_DB_STATUS = 0x200
@@ -118,6 +119,7 @@ class PeerWrite:
         self.after_writes = None  # posted writes toward Y that must start on TX Y first
         self.state = "queued"  # queued, applied or dropped
         self.applied = None
+        self.raised = []  # MsixWrites that applying it owed
 
     def touched(self):
         """(offset, mask) of side Y's registers that applying this write may change."""
@@ -144,6 +146,7 @@ class MsixWrite:
         self.after_writes = after_writes
         self.group = group
         self.optional = optional
+        self.deadline = None  # last cycle it may start, once its side has failed
 
     def summary(self):
         return f"MSI-X vector {self.vector} to {self.tlp.address:#x} data {self.tlp.data.hex()}"
@@ -163,8 +166,7 @@ class MessageModel:
         self.recent = {"A": [], "B": []}  # per destination, peer writes applied lately
         self.expected = {"A": [], "B": []}  # per TX side, MSI-X writes owed
         self.addresses = {"A": set(), "B": set()}  # every address an MSI-X write of the side was owed to
-        self.dropped = 0  # peer writes dropped by containment
-        self.contained = False
+        self.doubtful = {"A": [], "B": []}  # per destination, peer writes an event may have dropped after all
 
     def side(self, name):
         return self.model.sides[name].message
@@ -173,63 +175,24 @@ class MessageModel:
     def now(self):
         return self.model.now
 
-    # BAR0 ACCESS
-    def access(self, side, item, outcome):
-        """Take a BAR0 access that touches the message block or the MSI-X region; False leaves it alone."""
-        base = item.address - side.bars[0]
-        offsets = [(base + 4 * index) & 0x3FFC for index in range(item.length)]
-        if not any(in_message_space(offset) for offset in offsets):
-            return False
-        if item.fmt_type in {TlpType.MEM_WRITE.value, TlpType.MEM_WRITE_64.value}:
-            self.register_write(side, item, offsets, outcome)
-        else:
-            self.register_read(side, item, offsets, outcome)
-        return True
-
-    def register_write(self, side, item, offsets, outcome):
-        full = []
+    # PEER WRITES
+    def peer_write(self, side, item):
+        """The PeerWrite that a BAR0 write covering a peer register becomes, or None for any other write."""
+        offsets = [(item.address - side.bars[0] + 4 * index) & BAR0_OFFSETS for index in range(item.length)]
+        if not any(is_peer_register(offset) for offset in offsets):
+            return None
+        writes = []
         for index, offset in enumerate(offsets):
             be = item.first_be if index == 0 else item.last_be
-            full.append((offset, item.payload_dword(index), be == 0xF))
-        if any(is_peer_register(offset) for offset, _, _ in full):
-            writes = [(offset, data) for offset, data, whole in full if whole and is_peer_register(offset)]
-            peer = self.model.peer(side.name)
-            outcome.peer_writes = [PeerWrite(side.name, peer, writes, list(item.dwords), self.now)]
-            outcome.action = "peer write"
-            return
-        for offset, data, whole in full:
-            if not whole:
-                continue
-            if in_message_space(offset):
-                side.message.write(offset, data)
-            else:
-                side.bar0_write(offset, data)
-        outcome.action = "register write"
-
-    def register_read(self, side, item, offsets, outcome):
-        from .model import request_byte_count, request_lower_address
-
-        values, cares = [], []
-        for offset in offsets:
-            if in_message_space(offset):
-                values.append(side.message.read(offset))
-                cares.append(~self.unsettled(side.name, offset) & MASK32)
-            else:
-                value, care = side.bar0_read(offset)
-                values.append(value)
-                cares.append(care)
-        outcome.completion = self.model.completion(
-            side, item, CplStatus.SC, TlpType.CPL_DATA,
-            request_byte_count(item.length, item.first_be, item.last_be),
-            request_lower_address(item.address, item.first_be),
-            data=values, care=cares)
-        outcome.action = "register read"
+            if be == 0xF and is_peer_register(offset):
+                writes.append((offset, item.payload_dword(index)))
+        return PeerWrite(side.name, self.model.peer(side.name), writes, list(item.dwords), self.now)
 
     def unsettled(self, name, offset):
         """Bits of side name's register at offset that a peer write still on its way may change."""
         self.recent[name] = [op for op in self.recent[name] if op.applied > self.now - SETTLE_CYCLES]
         bits = 0
-        for op in self.queued[name] + self.recent[name]:
+        for op in self.queued[name] + self.recent[name] + self.doubtful[name]:
             for register, mask in op.touched():
                 if register == offset:
                     bits |= mask
@@ -244,14 +207,9 @@ class MessageModel:
                 return False
         return True
 
-    # PEER WRITES
     def queue(self, op, after_writes, seen):
         """A peer write took its place behind after_writes posted writes toward its destination."""
         op.after_writes = after_writes
-        if self.contained:
-            op.state = "dropped"
-            self.dropped += 1
-            return
         self.queued[op.destination].append(op)
         self.apply_due(op.destination, seen)
 
@@ -270,26 +228,43 @@ class MessageModel:
             if offset == REG_PEER_DB_SET:
                 rising = data & ~state.db_status & MASK32
                 state.db_status |= data
-                self.raise_vectors(op.destination, bits_of(rising & ~state.db_mask), op.after_writes)
+                op.raised += self.raise_vectors(op.destination, bits_of(rising & ~state.db_mask), op.after_writes)
             else:
                 state.spads[(offset - REG_PEER_SPAD) // 4] = data
 
     # CONTAINMENT
-    def contain(self):
-        """An event: peer writes not yet applied are dropped and counted, and so are later ones."""
-        self.contained = True
+    def contain(self, failed):
+        """An event of the sides in failed; returns the peer writes it dropped and those it may have dropped."""
+        dropped = 0
         for name in ("A", "B"):
             for op in self.queued[name]:
                 op.state = "dropped"
-                self.dropped += 1
+            dropped += len(self.queued[name])
             self.queued[name] = []
 
-    def rearm(self):
-        self.contained = False
+        # A peer write applied fewer than SETTLE_CYCLES ago may still have been in the receive pipeline,
+        # where the event drops it, so its count, its registers and its MSI-X writes are left open.
+        possible = 0
+        for name in ("A", "B"):
+            for op in self.recent[name]:
+                if op.applied > self.now - SETTLE_CYCLES and op not in self.doubtful[name]:
+                    possible += 1
+                    self.doubtful[name].append(op)
+                    for msix in op.raised:
+                        msix.optional = True
+        for name in failed:
+            self.doubtful[name] = []  # its registers are reset with its function
+        return dropped, possible
 
     def event(self, live):
-        """A containment event with side live left running raises that side's EVENT_VECTOR."""
+        """An event with side live left running raises that side's EVENT_VECTOR."""
         self.raise_vectors(live, [self.side(live).event_vector], 0)
+
+    def cut(self, name, deadline):
+        """Side name failed: MSI-X writes owed on its TX may still start up to deadline, and need not."""
+        for msix in self.expected[name]:
+            msix.optional = True
+            msix.deadline = deadline if msix.deadline is None else min(msix.deadline, deadline)
 
     # MSI-X
     def may_send(self, name, vector):
@@ -298,18 +273,21 @@ class MessageModel:
                 and not self.side(name).table[vector][ENTRY_CONTROL] & VECTOR_MASKED)
 
     def raise_vectors(self, name, vectors, after_writes):
+        """Raise vectors on side name; returns the MSI-X writes this owes."""
         state = self.side(name)
         group = next(self.groups)
+        owed = []
         for vector in sorted(vectors):
             if self.waiting(name, vector):
                 # the write owed may already have been built, so one more is allowed
-                self.send(name, vector, after_writes, group, optional=True)
+                owed.append(self.send(name, vector, after_writes, group, optional=True))
             elif state.pba >> vector & 1:
                 continue
             elif self.may_send(name, vector):
-                self.send(name, vector, after_writes, group)
+                owed.append(self.send(name, vector, after_writes, group))
             else:
                 state.pba |= 1 << vector
+        return owed
 
     def waiting(self, name, vector):
         state = self.side(name)
@@ -327,8 +305,9 @@ class MessageModel:
     def send(self, name, vector, after_writes, group, optional=False):
         state = self.side(name)
         self.addresses[name].add(state.address(vector))
-        self.expected[name].append(MsixWrite(state, vector, self.msix_tlp(name, vector), after_writes, group,
-                                             optional))
+        msix = MsixWrite(state, vector, self.msix_tlp(name, vector), after_writes, group, optional)
+        self.expected[name].append(msix)
+        return msix
 
     def msix_tlp(self, name, vector):
         state = self.side(name)
@@ -358,6 +337,9 @@ class MessageModel:
         index = next((n for n in matches if not owed[n].optional), matches[0])
         msix = owed.pop(index)
         problems = []
+        if msix.deadline is not None and cycle > msix.deadline:
+            problems.append(f"TX {name} cycle {cycle}: {msix.summary()} toward the failed side after the event, "
+                            f"which must stop it by cycle {msix.deadline}")
         earlier = [other for other in owed[:index] if other.group == msix.group and not other.optional]
         if earlier and not msix.optional:
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} before {earlier[0].summary()} "

@@ -140,8 +140,6 @@ class Scoreboard:
     def observe_write(self, name, tlp, cycle):
         if self.message_write(name, tlp, cycle):
             return
-        if self.model_claims_write(name, tlp, cycle):
-            return
         self.memories[name].write(tlp)
         self.posted_seen[name] += 1
         self.model.msg.apply_due(name, self.posted_seen[name])
@@ -330,7 +328,7 @@ class Scoreboard:
         """Queue the peer writes of an RX TLP and send the PBA vectors its side may now send."""
         msg = self.model.msg
         peer = self.model.peer(name)
-        for op in getattr(outcome, "peer_writes", ()):
+        for op in outcome.peer_writes:
             msg.queue(op, self.posted_total[peer], self.posted_seen[peer])
         msg.release_pending(name)
 
@@ -359,11 +357,6 @@ class Scoreboard:
             for index, tlp in enumerate(outcome.forwarded):
                 tlp.group = group
                 tlp.part = index
-
-    def model_claims_write(self, name, tlp, cycle):
-        """An MSI-X write on TX belongs to the side's message model when one is attached."""
-        messages = self.model.sides[name].messages
-        return messages is not None and messages.observe_tx_write(tlp, cycle)
 
     def expect_local_answer(self, name, outcome):
         read = outcome.answered
@@ -423,6 +416,7 @@ class Scoreboard:
                 if not any(getattr(tlp, "read", None) is not None for tlp in waiting[key]):
                     self.optional_completions[name][key] = (waiting.pop(key), settle_by)
             self.messages_waived[name] = Counter(self.messages_expected[name])
+            self.model.msg.cut(name, settle_by)
             for callback in list(self.waiters[name].values()):
                 callback(None)
             self.waiters[name].clear()
@@ -526,7 +520,7 @@ class Scoreboard:
             elif whole and (not group.source_failed or group.event_cycle - received > RX_PIPELINE_CYCLES):
                 low += 1
             high += 1
-        high += self.tx_cuts["A"] + self.tx_cuts["B"]
+        high += self.tx_cuts["A"] + self.tx_cuts["B"] + self.model.cont.dropped_possible
         return low, high
 
     # STATUS

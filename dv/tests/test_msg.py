@@ -2,14 +2,12 @@ import cocotb
 from cocotb.triggers import Combine, RisingEdge
 
 from tb.env import Env
-from tb.model import CFG_MSIX_CAP, MASK32, MEMORY_WRITES, SEG_SHIFTS
+from tb.model import CFG_MSIX_CAP, EVENT_LINK_DOWN, MASK32, MEMORY_WRITES, REG_CONT_DROPPED, SEG_SHIFTS
 from tb.msg_model import (
     CAP_ENABLE_BIT, CAP_FUNCTION_MASK_BIT, DB_MASK_RESET, ENTRY_CONTROL, ENTRY_DATA, EVENT_VECTOR_RESET,
     MSIX_VECTORS, REG_DB_MASK, REG_DB_STATUS, REG_EVENT_VECTOR, REG_MSIX_PBA, REG_PEER_DB_SET, REG_PEER_SPAD,
     REG_SPAD, SETTLE_CYCLES, SPADS, VECTOR_MASKED, entry_offset,
 )
-
-REG_CONT_DROPPED = 0x120
 
 # Data segments of window 0 (below 4 GB) and window 1 (above), per source side. Far
 # addresses stay clear of the MSI-X addresses below.
@@ -649,18 +647,12 @@ async def test_global_reset_with_doorbells_in_flight(dut):
 
 # 3f: CONTAINMENT
 def restore_links(env):
-    for side in env.sides:
-        getattr(env.dut, f"i_{side.name.lower()}_link_up").value = 1
+    env.recover(*(side for side in env.sides if env.failed[side.name]))
 
 
 def link_down(env, sides):
-    """Drop the links of the given sides in one cycle, and tell the message model of the event."""
-    for side in sides:
-        getattr(env.dut, f"i_{side.name.lower()}_link_up").value = 0
-    msg = env.model.msg
-    msg.contain()
-    if len(sides) == 1:
-        msg.event(sides[0].peer.name)
+    """Drop the links of the given sides in one cycle, through the environment's containment event."""
+    env.fail({side: EVENT_LINK_DOWN for side in sides})
 
 
 @cocotb.test()
@@ -690,9 +682,13 @@ async def test_peer_writes_toward_contained_side_dropped_and_counted(dut):
         await ring(near, 1 << number)
         await near.host.bar0_write(REG_PEER_SPAD + 4 * number, [number])
     await settle(env)
+    low, high = env.scoreboard.dropped_bounds()
+    counted = env.model.cont.dropped if not env.model.cont.dropped_known else 0
     dropped = await read(near, REG_CONT_DROPPED)
     assert dropped == queued + 8, f"CONT_DROPPED reads {dropped}, expected {queued} queued and 8 sent while contained"
-    assert env.model.msg.dropped == 2 + 8, f"message model dropped {env.model.msg.dropped} peer writes"
+    assert low + counted <= dropped <= high + counted, \
+        f"CONT_DROPPED {dropped}, the model predicts {low + counted} to {high + counted}"
+    env.model.cont.settle_dropped(dropped)
     late = [tlp.summary() for _, tlp in far.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES]
     assert not late, f"TX B: writes after the link down {late}"
     restore_links(env)
