@@ -250,29 +250,132 @@ module tnb_top
   logic b_rxcpl_beat_last;
   logic b_rxcpl_abort;
 
+  // CONTAINMENT
+  logic a_func_reset;
+  logic b_func_reset;
+  logic a_link_reset;
+  logic b_link_reset;
+  logic cont_event;
+  logic [1:0] cont_fail;  // bit 0 side A
+  logic [1:0] cont_fail_link;
+  logic cont_epoch;
+  logic cont_contained;
+  logic a_irq;
+  logic b_irq;
+  logic us_tick;
+  logic [31:0] cont_status;
+  logic [31:0] cont_cause;
+  tlp_hdr_t cont_hdr;
+  logic [31:0] cont_dropped;
+  logic a_init_flr;
+  logic b_init_flr;
+  logic a_stall;
+  logic b_stall;
+  logic a_arm;
+  logic b_arm;
+  logic a_cause_clear;
+  logic b_cause_clear;
+  logic a_dropped_clear;
+  logic b_dropped_clear;
+  logic a_drop_rx;
+  logic b_drop_rx;
+  logic a_drop_egr;
+  logic b_drop_egr;
+  logic a_cont_hdr_valid;
+  tlp_hdr_t a_cont_hdr;
+  logic b_cont_hdr_valid;
+  tlp_hdr_t b_cont_hdr;
+  logic [STALL_US_W-1:0] a_stall_timeout_us;
+  logic [STALL_US_W-1:0] b_stall_timeout_us;
+  logic a_rx_idle;
+  logic b_rx_idle;
+  logic ab_ord_idle;
+  logic ba_ord_idle;
+  logic ab_npt_idle;
+  logic ba_npt_idle;
+  logic a_egr_idle;
+  logic b_egr_idle;
+  logic idle;
+
+  // answer-only reads, ord to npt
+  logic ab_ans_valid;
+  np_desc_t ab_ans_desc;
+  logic ab_ans_pop;
+  logic ba_ans_valid;
+  np_desc_t ba_ans_desc;
+  logic ba_ans_pop;
+  logic a_np_head_issued;  // egr A, NP head of ord BA
+  logic b_np_head_issued;
+  logic a_cpl_started;
+  logic b_cpl_started;
+
+  // MESSAGES
+  logic [1:0] a_reg_write_en;
+  logic [BAR0_DW_W-1:0] a_reg_dw;
+  logic [63:0] a_reg_wdata;
+  logic [BAR0_DW_W-1:0] a_reg_read_dw;
+  logic [63:0] a_reg_rdata;
+  logic a_marker_valid;
+  logic [BAR0_DW_W-1:0] a_marker_dw;
+  logic [1:0] a_marker_dw_en;
+  logic [63:0] a_marker_data;
+  logic a_msix_valid;
+  loc_tlp_t a_msix_tlp;
+  logic a_msix_pop;
+  logic a_msix_started;
+  logic [1:0] b_reg_write_en;
+  logic [BAR0_DW_W-1:0] b_reg_dw;
+  logic [63:0] b_reg_wdata;
+  logic [BAR0_DW_W-1:0] b_reg_read_dw;
+  logic [63:0] b_reg_rdata;
+  logic b_marker_valid;
+  logic [BAR0_DW_W-1:0] b_marker_dw;
+  logic [1:0] b_marker_dw_en;
+  logic [63:0] b_marker_data;
+  logic b_msix_valid;
+  loc_tlp_t b_msix_tlp;
+  logic b_msix_pop;
+  logic b_msix_started;
+
   // PORT HANDSHAKES IN RESET
-  // The unit registers clear only at the first clock edge of the reset, so the port
-  // handshakes are gated with the reset itself to keep any transfer from being taken
-  // in that cycle.
+  // The unit registers clear only at the first clock edge of the reset, and the
+  // link-state inputs reach the units through the registers of tnb_cont, so the port
+  // handshakes are gated with the raw resets to keep any transfer from being taken in
+  // those cycles. The gated valid and ready also go into the units, so a beat is never
+  // counted on one side of the port only.
   logic a_rx_tready;
   logic a_np_grant;
   logic a_tx_tvalid;
   logic b_rx_tready;
   logic b_np_grant;
   logic b_tx_tvalid;
+  logic a_port_live;  // no function reset at the port
+  logic b_port_live;
+  logic a_tx_live;  // link up and not in hot reset
+  logic b_tx_live;
+  logic a_rx_tvalid;
+  logic b_rx_tvalid;
+  logic a_tx_tready;
+  logic b_tx_tready;
 
-  assign o_a_rx_tready = a_rx_tready && i_rst_n;
-  assign o_a_np_grant  = a_np_grant && i_rst_n;
-  assign o_a_tx_tvalid = a_tx_tvalid && i_rst_n;
-  assign o_b_rx_tready = b_rx_tready && i_rst_n;
-  assign o_b_np_grant  = b_np_grant && i_rst_n;
-  assign o_b_tx_tvalid = b_tx_tvalid && i_rst_n;
+  assign a_port_live = i_rst_n && i_a_link_up && !i_a_hot_reset && !i_a_flr && !a_func_reset;
+  assign b_port_live = i_rst_n && i_b_link_up && !i_b_hot_reset && !i_b_flr && !b_func_reset;
+  assign a_tx_live = i_rst_n && i_a_link_up && !i_a_hot_reset && !a_link_reset;
+  assign b_tx_live = i_rst_n && i_b_link_up && !i_b_hot_reset && !b_link_reset;
 
-  // Containment is not built yet, so no function reset reaches the tables and the
-  // link-state inputs are not acted on.
-  logic func_reset_none;
+  assign o_a_rx_tready = a_rx_tready && a_port_live;
+  assign o_a_np_grant = a_np_grant && a_port_live;
+  assign o_a_tx_tvalid = a_tx_tvalid && a_tx_live;
+  assign o_b_rx_tready = b_rx_tready && b_port_live;
+  assign o_b_np_grant = b_np_grant && b_port_live;
+  assign o_b_tx_tvalid = b_tx_tvalid && b_tx_live;
+  assign a_rx_tvalid = i_a_rx_tvalid && a_port_live;
+  assign b_rx_tvalid = i_b_rx_tvalid && b_port_live;
+  assign a_tx_tready = i_a_tx_tready && a_tx_live;
+  assign b_tx_tready = i_b_tx_tready && b_tx_live;
 
-  assign func_reset_none = 1'b0;
+  assign idle = a_rx_idle && b_rx_idle && ab_ord_idle && ba_ord_idle && ab_npt_idle
+      && ba_npt_idle && a_egr_idle && b_egr_idle;
 
   // SIDE A RECEIVE
   tnb_rx #(
@@ -285,7 +388,7 @@ module tnb_top
       .i_rx_tdata          (i_a_rx_tdata),
       .i_rx_tkeep          (i_a_rx_tkeep),
       .i_rx_tlast          (i_a_rx_tlast),
-      .i_rx_tvalid         (i_a_rx_tvalid),
+      .i_rx_tvalid         (a_rx_tvalid),
       .o_rx_tready         (a_rx_tready),
       .o_np_grant          (a_np_grant),
       .i_cfg_state         (a_cfg_state),
@@ -328,13 +431,21 @@ module tnb_top
       .o_cpl_abort         (a_rxcpl_abort),
       .o_loc_valid         (a_loc_valid),
       .o_loc_req           (a_loc_req),
-      .i_loc_release       (a_loc_release)
+      .i_loc_release       (a_loc_release),
+      .i_func_reset        (a_func_reset),
+      .i_link_reset        (a_link_reset),
+      .i_contained         (cont_contained),
+      .i_epoch             (cont_epoch),
+      .o_drop              (a_drop_rx),
+      .o_cont_hdr_valid    (a_cont_hdr_valid),
+      .o_cont_hdr          (a_cont_hdr),
+      .o_idle              (a_rx_idle)
   );
 
   tnb_xlat u_xlat_a (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_func_reset   (func_reset_none),
+      .i_func_reset   (a_func_reset),
       .i_lookup_valid (a_lookup_valid),
       .i_lookup_window(a_lookup_window),
       .i_lookup_index (a_lookup_index),
@@ -362,7 +473,7 @@ module tnb_top
       .i_rx_tdata          (i_b_rx_tdata),
       .i_rx_tkeep          (i_b_rx_tkeep),
       .i_rx_tlast          (i_b_rx_tlast),
-      .i_rx_tvalid         (i_b_rx_tvalid),
+      .i_rx_tvalid         (b_rx_tvalid),
       .o_rx_tready         (b_rx_tready),
       .o_np_grant          (b_np_grant),
       .i_cfg_state         (b_cfg_state),
@@ -405,13 +516,21 @@ module tnb_top
       .o_cpl_abort         (b_rxcpl_abort),
       .o_loc_valid         (b_loc_valid),
       .o_loc_req           (b_loc_req),
-      .i_loc_release       (b_loc_release)
+      .i_loc_release       (b_loc_release),
+      .i_func_reset        (b_func_reset),
+      .i_link_reset        (b_link_reset),
+      .i_contained         (cont_contained),
+      .i_epoch             (cont_epoch),
+      .o_drop              (b_drop_rx),
+      .o_cont_hdr_valid    (b_cont_hdr_valid),
+      .o_cont_hdr          (b_cont_hdr),
+      .o_idle              (b_rx_idle)
   );
 
   tnb_xlat u_xlat_b (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_func_reset   (func_reset_none),
+      .i_func_reset   (b_func_reset),
       .i_lookup_valid (b_lookup_valid),
       .i_lookup_window(b_lookup_window),
       .i_lookup_index (b_lookup_index),
@@ -430,68 +549,84 @@ module tnb_top
 
   // ORDERING A TO B
   tnb_ord u_ord_ab (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_p_hdr_valid(ab_p_hdr_valid),
-      .i_p_hdr      (ab_p_hdr),
-      .i_pld_valid  (ab_pld_in_valid),
-      .i_pld_data   (ab_pld_in_data),
-      .i_pld_commit (ab_pld_commit),
-      .i_pld_abort  (ab_pld_abort),
-      .o_p_hdr_free (ab_p_hdr_free),
-      .o_pld_free   (ab_pld_free),
-      .o_p_valid    (ab_p_valid),
-      .o_p_desc     (ab_p_desc),
-      .i_p_pop      (ab_p_pop),
-      .o_pld_valid  (ab_pld_out_valid),
-      .o_pld_data   (ab_pld_out_data),
-      .i_pld_pop    (ab_pld_pop),
-      .i_p_drop     (ab_p_drop),
-      .i_p_retire   (ab_p_retire),
-      .i_np_valid   (ab_np_in_valid),
-      .i_np_desc    (ab_np_in_desc),
-      .o_np_valid   (ab_np_valid),
-      .o_np_desc    (ab_np_desc),
-      .i_np_pop     (ab_np_pop),
-      .o_np_release (ab_np_release),
-      .i_cpld_valid (ba_desc_valid),
-      .i_cpld_desc  (ba_desc),
-      .o_cpld_valid (ab_cpld_valid),
-      .o_cpld_desc  (ab_cpld_desc),
-      .i_cpld_pop   (ab_cpld_pop)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_p_hdr_valid   (ab_p_hdr_valid),
+      .i_p_hdr         (ab_p_hdr),
+      .i_pld_valid     (ab_pld_in_valid),
+      .i_pld_data      (ab_pld_in_data),
+      .i_pld_commit    (ab_pld_commit),
+      .i_pld_abort     (ab_pld_abort),
+      .o_p_hdr_free    (ab_p_hdr_free),
+      .o_pld_free      (ab_pld_free),
+      .o_p_valid       (ab_p_valid),
+      .o_p_desc        (ab_p_desc),
+      .i_p_pop         (ab_p_pop),
+      .o_pld_valid     (ab_pld_out_valid),
+      .o_pld_data      (ab_pld_out_data),
+      .i_pld_pop       (ab_pld_pop),
+      .i_p_drop        (ab_p_drop),
+      .i_p_retire      (ab_p_retire),
+      .i_np_valid      (ab_np_in_valid),
+      .i_np_desc       (ab_np_in_desc),
+      .o_np_valid      (ab_np_valid),
+      .o_np_desc       (ab_np_desc),
+      .i_np_pop        (ab_np_pop),
+      .o_np_release    (ab_np_release),
+      .i_cpld_valid    (ba_desc_valid),
+      .i_cpld_desc     (ba_desc),
+      .o_cpld_valid    (ab_cpld_valid),
+      .o_cpld_desc     (ab_cpld_desc),
+      .i_cpld_pop      (ab_cpld_pop),
+      .i_event         (cont_event),
+      .i_src_fail      (cont_fail[0]),
+      .i_dst_fail      (cont_fail[1]),
+      .i_np_head_issued(b_np_head_issued),
+      .o_ans_valid     (ab_ans_valid),
+      .o_ans_desc      (ab_ans_desc),
+      .i_ans_pop       (ab_ans_pop),
+      .o_idle          (ab_ord_idle)
   );
 
   // ORDERING B TO A
   tnb_ord u_ord_ba (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_p_hdr_valid(ba_p_hdr_valid),
-      .i_p_hdr      (ba_p_hdr),
-      .i_pld_valid  (ba_pld_in_valid),
-      .i_pld_data   (ba_pld_in_data),
-      .i_pld_commit (ba_pld_commit),
-      .i_pld_abort  (ba_pld_abort),
-      .o_p_hdr_free (ba_p_hdr_free),
-      .o_pld_free   (ba_pld_free),
-      .o_p_valid    (ba_p_valid),
-      .o_p_desc     (ba_p_desc),
-      .i_p_pop      (ba_p_pop),
-      .o_pld_valid  (ba_pld_out_valid),
-      .o_pld_data   (ba_pld_out_data),
-      .i_pld_pop    (ba_pld_pop),
-      .i_p_drop     (ba_p_drop),
-      .i_p_retire   (ba_p_retire),
-      .i_np_valid   (ba_np_in_valid),
-      .i_np_desc    (ba_np_in_desc),
-      .o_np_valid   (ba_np_valid),
-      .o_np_desc    (ba_np_desc),
-      .i_np_pop     (ba_np_pop),
-      .o_np_release (ba_np_release),
-      .i_cpld_valid (ab_desc_valid),
-      .i_cpld_desc  (ab_desc),
-      .o_cpld_valid (ba_cpld_valid),
-      .o_cpld_desc  (ba_cpld_desc),
-      .i_cpld_pop   (ba_cpld_pop)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_p_hdr_valid   (ba_p_hdr_valid),
+      .i_p_hdr         (ba_p_hdr),
+      .i_pld_valid     (ba_pld_in_valid),
+      .i_pld_data      (ba_pld_in_data),
+      .i_pld_commit    (ba_pld_commit),
+      .i_pld_abort     (ba_pld_abort),
+      .o_p_hdr_free    (ba_p_hdr_free),
+      .o_pld_free      (ba_pld_free),
+      .o_p_valid       (ba_p_valid),
+      .o_p_desc        (ba_p_desc),
+      .i_p_pop         (ba_p_pop),
+      .o_pld_valid     (ba_pld_out_valid),
+      .o_pld_data      (ba_pld_out_data),
+      .i_pld_pop       (ba_pld_pop),
+      .i_p_drop        (ba_p_drop),
+      .i_p_retire      (ba_p_retire),
+      .i_np_valid      (ba_np_in_valid),
+      .i_np_desc       (ba_np_in_desc),
+      .o_np_valid      (ba_np_valid),
+      .o_np_desc       (ba_np_desc),
+      .i_np_pop        (ba_np_pop),
+      .o_np_release    (ba_np_release),
+      .i_cpld_valid    (ab_desc_valid),
+      .i_cpld_desc     (ab_desc),
+      .o_cpld_valid    (ba_cpld_valid),
+      .o_cpld_desc     (ba_cpld_desc),
+      .i_cpld_pop      (ba_cpld_pop),
+      .i_event         (cont_event),
+      .i_src_fail      (cont_fail[1]),
+      .i_dst_fail      (cont_fail[0]),
+      .i_np_head_issued(a_np_head_issued),
+      .o_ans_valid     (ba_ans_valid),
+      .o_ans_desc      (ba_ans_desc),
+      .i_ans_pop       (ba_ans_pop),
+      .o_idle          (ba_ord_idle)
   );
 
   // TAG TRACKER A TO B
@@ -533,7 +668,16 @@ module tnb_top
       .i_fcpl_pld_pop      (ab_fcpl_pld_pop),
       .i_fcpl_started      (ab_fcpl_started),
       .o_cost_release_valid(ab_cost_release_valid),
-      .o_cost_release      (ab_cost_release)
+      .o_cost_release      (ab_cost_release),
+      .i_event             (cont_event),
+      .i_near_fail         (cont_fail[0]),
+      .i_far_fail          (cont_fail[1]),
+      .i_near_link         (cont_fail_link[0]),
+      .i_far_link          (cont_fail_link[1]),
+      .i_ans_valid         (ab_ans_valid),
+      .i_ans_desc          (ab_ans_desc),
+      .o_ans_pop           (ab_ans_pop),
+      .o_idle              (ab_npt_idle)
   );
 
   // TAG TRACKER B TO A
@@ -575,7 +719,16 @@ module tnb_top
       .i_fcpl_pld_pop      (ba_fcpl_pld_pop),
       .i_fcpl_started      (ba_fcpl_started),
       .o_cost_release_valid(ba_cost_release_valid),
-      .o_cost_release      (ba_cost_release)
+      .o_cost_release      (ba_cost_release),
+      .i_event             (cont_event),
+      .i_near_fail         (cont_fail[1]),
+      .i_far_fail          (cont_fail[0]),
+      .i_near_link         (cont_fail_link[1]),
+      .i_far_link          (cont_fail_link[0]),
+      .i_ans_valid         (ba_ans_valid),
+      .i_ans_desc          (ba_ans_desc),
+      .o_ans_pop           (ba_ans_pop),
+      .o_idle              (ba_npt_idle)
   );
 
   // CONFIGURATION AND REGISTERS
@@ -586,23 +739,41 @@ module tnb_top
       .VENDOR_ID   (VENDOR_ID),
       .DEVICE_ID   (DEVICE_ID)
   ) u_cfg_a (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_loc_valid  (a_loc_valid),
-      .i_loc_req    (a_loc_req),
-      .o_loc_release(a_loc_release),
-      .i_unexp_valid(ba_unexp_valid),
-      .i_unexp_hdr  (ba_unexp_hdr),
-      .o_cfg_state  (a_cfg_state),
-      .o_timeout_us (a_timeout_us),
-      .o_all_ones   (a_all_ones),
-      .o_cpl_valid  (a_cpl_valid),
-      .o_cpl_tlp    (a_cpl_tlp),
-      .i_cpl_pop    (a_cpl_pop),
-      .o_msg_valid  (a_msg_valid),
-      .o_msg_tlp    (a_msg_tlp),
-      .i_msg_pop    (a_msg_pop),
-      .i_msg_started(a_msg_started)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_loc_valid       (a_loc_valid),
+      .i_loc_req         (a_loc_req),
+      .o_loc_release     (a_loc_release),
+      .i_unexp_valid     (ba_unexp_valid),
+      .i_unexp_hdr       (ba_unexp_hdr),
+      .o_cfg_state       (a_cfg_state),
+      .o_timeout_us      (a_timeout_us),
+      .o_all_ones        (a_all_ones),
+      .o_cpl_valid       (a_cpl_valid),
+      .o_cpl_tlp         (a_cpl_tlp),
+      .i_cpl_pop         (a_cpl_pop),
+      .o_msg_valid       (a_msg_valid),
+      .o_msg_tlp         (a_msg_tlp),
+      .i_msg_pop         (a_msg_pop),
+      .i_msg_started     (a_msg_started),
+      .i_func_reset      (a_func_reset),
+      .i_event           (cont_event),
+      .i_fail            (cont_fail[0]),
+      .i_cpl_started     (a_cpl_started),
+      .o_init_flr        (a_init_flr),
+      .o_arm             (a_arm),
+      .o_cause_clear     (a_cause_clear),
+      .o_dropped_clear   (a_dropped_clear),
+      .o_stall_timeout_us(a_stall_timeout_us),
+      .i_cont_status     (cont_status),
+      .i_cont_cause      (cont_cause),
+      .i_cont_hdr        (cont_hdr),
+      .i_cont_dropped    (cont_dropped),
+      .o_reg_write_en    (a_reg_write_en),
+      .o_reg_dw          (a_reg_dw),
+      .o_reg_wdata       (a_reg_wdata),
+      .o_reg_read_dw     (a_reg_read_dw),
+      .i_reg_rdata       (a_reg_rdata)
   );
 
   tnb_cfg #(
@@ -612,23 +783,41 @@ module tnb_top
       .VENDOR_ID   (VENDOR_ID),
       .DEVICE_ID   (DEVICE_ID)
   ) u_cfg_b (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_loc_valid  (b_loc_valid),
-      .i_loc_req    (b_loc_req),
-      .o_loc_release(b_loc_release),
-      .i_unexp_valid(ab_unexp_valid),
-      .i_unexp_hdr  (ab_unexp_hdr),
-      .o_cfg_state  (b_cfg_state),
-      .o_timeout_us (b_timeout_us),
-      .o_all_ones   (b_all_ones),
-      .o_cpl_valid  (b_cpl_valid),
-      .o_cpl_tlp    (b_cpl_tlp),
-      .i_cpl_pop    (b_cpl_pop),
-      .o_msg_valid  (b_msg_valid),
-      .o_msg_tlp    (b_msg_tlp),
-      .i_msg_pop    (b_msg_pop),
-      .i_msg_started(b_msg_started)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_loc_valid       (b_loc_valid),
+      .i_loc_req         (b_loc_req),
+      .o_loc_release     (b_loc_release),
+      .i_unexp_valid     (ab_unexp_valid),
+      .i_unexp_hdr       (ab_unexp_hdr),
+      .o_cfg_state       (b_cfg_state),
+      .o_timeout_us      (b_timeout_us),
+      .o_all_ones        (b_all_ones),
+      .o_cpl_valid       (b_cpl_valid),
+      .o_cpl_tlp         (b_cpl_tlp),
+      .i_cpl_pop         (b_cpl_pop),
+      .o_msg_valid       (b_msg_valid),
+      .o_msg_tlp         (b_msg_tlp),
+      .i_msg_pop         (b_msg_pop),
+      .i_msg_started     (b_msg_started),
+      .i_func_reset      (b_func_reset),
+      .i_event           (cont_event),
+      .i_fail            (cont_fail[1]),
+      .i_cpl_started     (b_cpl_started),
+      .o_init_flr        (b_init_flr),
+      .o_arm             (b_arm),
+      .o_cause_clear     (b_cause_clear),
+      .o_dropped_clear   (b_dropped_clear),
+      .o_stall_timeout_us(b_stall_timeout_us),
+      .i_cont_status     (cont_status),
+      .i_cont_cause      (cont_cause),
+      .i_cont_hdr        (cont_hdr),
+      .i_cont_dropped    (cont_dropped),
+      .o_reg_write_en    (b_reg_write_en),
+      .o_reg_dw          (b_reg_dw),
+      .o_reg_wdata       (b_reg_wdata),
+      .o_reg_read_dw     (b_reg_read_dw),
+      .i_reg_rdata       (b_reg_rdata)
   );
 
   // SIDE A EGRESS
@@ -639,7 +828,7 @@ module tnb_top
       .o_tx_tkeep        (o_a_tx_tkeep),
       .o_tx_tlast        (o_a_tx_tlast),
       .o_tx_tvalid       (a_tx_tvalid),
-      .i_tx_tready       (i_a_tx_tready),
+      .i_tx_tready       (a_tx_tready),
       .i_fc_ph_limit     (i_a_fc_ph_limit),
       .i_fc_pd_limit     (i_a_fc_pd_limit),
       .i_fc_nph_limit    (i_a_fc_nph_limit),
@@ -685,7 +874,27 @@ module tnb_top
       .i_msg_valid       (a_msg_valid),
       .i_msg_tlp         (a_msg_tlp),
       .o_msg_pop         (a_msg_pop),
-      .o_msg_started     (a_msg_started)
+      .o_msg_started     (a_msg_started),
+      .i_link_reset      (a_link_reset),
+      .i_func_reset      (a_func_reset),
+      .i_event           (cont_event),
+      .i_fail            (cont_fail[0]),
+      .i_fail_link       (cont_fail_link[0]),
+      .i_stall_timeout_us(a_stall_timeout_us),
+      .i_us_tick         (us_tick),
+      .o_stall           (a_stall),
+      .o_drop            (a_drop_egr),
+      .o_np_head_issued  (a_np_head_issued),
+      .o_cpl_started     (a_cpl_started),
+      .o_marker_valid    (a_marker_valid),
+      .o_marker_dw       (a_marker_dw),
+      .o_marker_dw_en    (a_marker_dw_en),
+      .o_marker_data     (a_marker_data),
+      .i_msix_valid      (a_msix_valid),
+      .i_msix_tlp        (a_msix_tlp),
+      .o_msix_pop        (a_msix_pop),
+      .o_msix_started    (a_msix_started),
+      .o_idle            (a_egr_idle)
   );
 
   // SIDE B EGRESS
@@ -696,7 +905,7 @@ module tnb_top
       .o_tx_tkeep        (o_b_tx_tkeep),
       .o_tx_tlast        (o_b_tx_tlast),
       .o_tx_tvalid       (b_tx_tvalid),
-      .i_tx_tready       (i_b_tx_tready),
+      .i_tx_tready       (b_tx_tready),
       .i_fc_ph_limit     (i_b_fc_ph_limit),
       .i_fc_pd_limit     (i_b_fc_pd_limit),
       .i_fc_nph_limit    (i_b_fc_nph_limit),
@@ -742,7 +951,117 @@ module tnb_top
       .i_msg_valid       (b_msg_valid),
       .i_msg_tlp         (b_msg_tlp),
       .o_msg_pop         (b_msg_pop),
-      .o_msg_started     (b_msg_started)
+      .o_msg_started     (b_msg_started),
+      .i_link_reset      (b_link_reset),
+      .i_func_reset      (b_func_reset),
+      .i_event           (cont_event),
+      .i_fail            (cont_fail[1]),
+      .i_fail_link       (cont_fail_link[1]),
+      .i_stall_timeout_us(b_stall_timeout_us),
+      .i_us_tick         (us_tick),
+      .o_stall           (b_stall),
+      .o_drop            (b_drop_egr),
+      .o_np_head_issued  (b_np_head_issued),
+      .o_cpl_started     (b_cpl_started),
+      .o_marker_valid    (b_marker_valid),
+      .o_marker_dw       (b_marker_dw),
+      .o_marker_dw_en    (b_marker_dw_en),
+      .o_marker_data     (b_marker_data),
+      .i_msix_valid      (b_msix_valid),
+      .i_msix_tlp        (b_msix_tlp),
+      .o_msix_pop        (b_msix_pop),
+      .o_msix_started    (b_msix_started),
+      .o_idle            (b_egr_idle)
+  );
+
+  // CONTAINMENT
+  tnb_cont u_cont (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_a_link_up      (i_a_link_up),
+      .i_a_hot_reset    (i_a_hot_reset),
+      .i_a_flr          (i_a_flr),
+      .i_b_link_up      (i_b_link_up),
+      .i_b_hot_reset    (i_b_hot_reset),
+      .i_b_flr          (i_b_flr),
+      .o_a_func_reset   (a_func_reset),
+      .o_b_func_reset   (b_func_reset),
+      .o_a_link_reset   (a_link_reset),
+      .o_b_link_reset   (b_link_reset),
+      .o_event          (cont_event),
+      .o_fail           (cont_fail),
+      .o_fail_link      (cont_fail_link),
+      .o_epoch          (cont_epoch),
+      .o_contained      (cont_contained),
+      .o_a_irq          (a_irq),
+      .o_b_irq          (b_irq),
+      .o_us_tick        (us_tick),
+      .o_status         (cont_status),
+      .o_cause          (cont_cause),
+      .o_hdr            (cont_hdr),
+      .o_dropped        (cont_dropped),
+      .i_a_init_flr     (a_init_flr),
+      .i_b_init_flr     (b_init_flr),
+      .i_a_stall        (a_stall),
+      .i_b_stall        (b_stall),
+      .i_a_arm          (a_arm),
+      .i_b_arm          (b_arm),
+      .i_a_cause_clear  (a_cause_clear),
+      .i_b_cause_clear  (b_cause_clear),
+      .i_a_dropped_clear(a_dropped_clear),
+      .i_b_dropped_clear(b_dropped_clear),
+      .i_a_drop_rx      (a_drop_rx),
+      .i_b_drop_rx      (b_drop_rx),
+      .i_a_drop_egr     (a_drop_egr),
+      .i_b_drop_egr     (b_drop_egr),
+      .i_a_hdr_valid    (a_cont_hdr_valid),
+      .i_a_hdr          (a_cont_hdr),
+      .i_b_hdr_valid    (b_cont_hdr_valid),
+      .i_b_hdr          (b_cont_hdr),
+      .i_idle           (idle)
+  );
+
+  // DOORBELLS, SCRATCHPADS AND MSI-X
+  tnb_msg u_msg_a (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_func_reset  (a_func_reset),
+      .i_cfg_state   (a_cfg_state),
+      .i_reg_write_en(a_reg_write_en),
+      .i_reg_dw      (a_reg_dw),
+      .i_reg_wdata   (a_reg_wdata),
+      .i_reg_read_dw (a_reg_read_dw),
+      .o_reg_rdata   (a_reg_rdata),
+      .i_marker_valid(a_marker_valid),
+      .i_marker_dw   (a_marker_dw),
+      .i_marker_dw_en(a_marker_dw_en),
+      .i_marker_data (a_marker_data),
+      .o_msix_valid  (a_msix_valid),
+      .o_msix_tlp    (a_msix_tlp),
+      .i_msix_pop    (a_msix_pop),
+      .i_msix_started(a_msix_started),
+      .i_irq         (a_irq)
+  );
+
+  tnb_msg u_msg_b (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_func_reset  (b_func_reset),
+      .i_cfg_state   (b_cfg_state),
+      .i_reg_write_en(b_reg_write_en),
+      .i_reg_dw      (b_reg_dw),
+      .i_reg_wdata   (b_reg_wdata),
+      .i_reg_read_dw (b_reg_read_dw),
+      .o_reg_rdata   (b_reg_rdata),
+      .i_marker_valid(b_marker_valid),
+      .i_marker_dw   (b_marker_dw),
+      .i_marker_dw_en(b_marker_dw_en),
+      .i_marker_data (b_marker_data),
+      .o_msix_valid  (b_msix_valid),
+      .o_msix_tlp    (b_msix_tlp),
+      .i_msix_pop    (b_msix_pop),
+      .i_msix_started(b_msix_started),
+      .i_irq         (b_irq)
   );
 
   // ASSERTIONS
