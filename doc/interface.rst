@@ -732,7 +732,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress, no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
      - held until completion or timeout
 
-Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
+An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it to follow the TLP on the port, so on each TX at most one TLP not yet begun is still sent after the event (none on a failed side's TX after a link down or hot reset). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
 
 On every event:
 
@@ -742,8 +742,8 @@ On every event:
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
 - Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
 - On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
-- TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response.
-- Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. The checks of Windows come first, so a window request that fails one of them (for example while side Y's Bus Master Enable is clear during its function reset) is refused with its cause and not counted in ``CONT_DROPPED``.
+- TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response. Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
+- Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
 - The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
 
 The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.

@@ -487,8 +487,10 @@ module tnb_rx
   end
 
   assign s3_dw0 = s3_hdr_r[0];
+  // Containment comes before the window checks, so a blocked request is dropped or
+  // answered even while the far side's function reset has cleared its Bus Master Enable
   assign s3_window_ok = i_seg_valid && i_rid_ok && i_far_master_enable;
-  assign s3_forward = s3_valid_r && s3_window_r && s3_window_ok;
+  assign s3_forward = s3_valid_r && s3_window_r && (s3_window_ok || s3_blocked_r || i_epoch);
   assign s3_forward_write = s3_forward && s3_posted_write_r && !flush;
   assign s3_forward_read = s3_forward && !s3_posted_write_r;
   assign s3_marker = s3_valid_r && s3_peer_r && !flush;
@@ -498,7 +500,7 @@ module tnb_rx
   always_comb begin
     s3_op = s3_op_r;
     s3_cause = s3_cause_r;
-    if (s3_window_r && !s3_window_ok) begin
+    if (s3_window_r && !s3_window_ok && !s3_blocked_r && !i_epoch) begin
       s3_op = LOC_REFUSE;
       if (!i_seg_valid) begin
         s3_cause = CAUSE_INVALID_SEG;
