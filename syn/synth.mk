@@ -5,7 +5,7 @@ SYN_DIR := $(abspath $(BUILD)/syn)
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_NAME := tnb
 SYN_REPORTS := $(SYN_DIR)/reports/asap7/$(SYN_NAME)/base
-SYN_UNITS := u_rx_a u_rx_b u_xlat_a u_xlat_b u_ord_ab u_ord_ba u_npt_ab u_npt_ba u_cfg_a u_cfg_b u_egr_a u_egr_b
+SYN_UNITS := u_rx_a u_rx_b u_xlat_a u_xlat_b u_ord_ab u_ord_ba u_npt_ab u_npt_ba u_cfg_a u_cfg_b u_egr_a u_egr_b u_cont u_msg_a u_msg_b
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(or $(JOBS),2)
 
