@@ -432,19 +432,6 @@ A BAR0 write that covers ``PEER_DB_SET`` or a ``PEER_SPADn`` becomes a peer writ
 The moment the RTL applies a peer write cannot be seen at the ports. A read of a register that a peer write may still change (queued, or applied fewer than 64 cycles ago) leaves the bits it touches open, and the tests read exact values only once the streams are quiet. A vector raised again while its MSI-X write is owed may give a second write, because the first may already have been built, and the model accepts one or two.
 
 Every test also checks its results directly from the specification: it recognises the MSI-X writes of the entries it programmed in the TX log and compares the vectors and their order, and it compares register reads with the values the specification gives.
-Containment (``test_cont.py``, ``test_cont_events.py``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
-
-The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). A window request that fails a window check is refused with its cause first. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
-
-The timing of an event against TLPs in flight is not fixed at the ports, so at an event the scoreboard turns what it still expects into what may happen:
-
-- a write from before the event may arrive only if its first part starts on TX by two cycles after the input is sampled, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
-- a read of the live side gets its real answer only if the first completion started by that cycle, and otherwise exactly one synthesized answer. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
-- local completions and error messages toward the failed side may not start later, and no beat is taken on a TX whose link is down;
-- ``CONT_DROPPED`` is checked against the writes that went missing: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event, may be counted.
 
 .. list-table::
    :header-rows: 1
@@ -471,7 +458,31 @@ The timing of an event against TLPs in flight is not fixed at the ports, so at a
    * - ``test_event_vector_on_live_side_after_link_down``
      - a link down of each side in turn raises ``EVENT_VECTOR`` (set to 9, with vector 31 also programmed) on the other side, and both links down in one cycle raise nothing
 
-The two containment tests drive ``i_link_up`` and tell the message model of the event themselves. They run only against a design and a model with containment.
+
+The two containment tests of ``test_msg.py`` drive ``i_link_up`` and tell the message model of the event themselves.
+
+Containment (``test_cont.py``, ``test_cont_events.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
+
+The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). Containment comes before the window checks, so while contained a window request is dropped or answered even if its segment is invalid, its Requester ID misses or the far side's Bus Master Enable is clear. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
+
+The timing of an event against TLPs in flight is not fixed at the ports. The scoreboard takes the edge two cycles after the one that samples the input as the event's boundary, and a TLP whose header is taken by then has started. On each TX the first TLP to start after the boundary may still be one from before the event, because the egress may have chosen it already, and every later one must follow the rules below. A TX cut by a link down or hot reset of its own side gets no such TLP. At an event the scoreboard turns what it still expects into what may happen:
+
+- a write from before the event may arrive only if its first part has started, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
+- a read of the live side gets its real answer only if the first completion has started, and otherwise exactly one synthesized answer. A real answer in its place is reported as real data after the event. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
+- local completions, error messages and MSI-X writes toward the failed side may not start later, and no beat is taken on a TX whose link is down;
+- ``CONT_DROPPED`` is checked against the writes that went missing since it was last read or cleared: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event (possibly still in its receive pipeline, where the function reset discards them uncounted), may be counted.
+
+The egress stall event has no input at the ports. It comes between ``STALL_TIMEOUT`` and ``STALL_TIMEOUT`` plus 1 us after the last header on the stalled TX, so the stall test keeps the live host quiet over that window, applies the event to the model at its start and takes its end as the boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
    * - ``test_link_down_each_side_mid_traffic_then_rearm``
      - link down of A, then of B, with writes and reads from both hosts and the failed RX inside a TLP. Every read of the live side answered within 1,000 cycles with data or a CA, the failed side's reads never answered, ``CONT_STATUS``, ``CONT_CAUSE`` from both sides, a posted write presented in the cycle the link returns refused with cause 4, re-enumeration, ``CONT_DROPPED`` against the writes lost, re-arm from both sides in both orders, and traffic after it against the model
    * - ``test_hot_reset_and_flr_each_side_mid_traffic``
@@ -479,7 +490,7 @@ The two containment tests drive ``i_link_up`` and tell the message model of the 
    * - ``test_link_down_in_split_read_partly_issued``
      - a 4 KB read in eight pieces with three issued (far NP credit 3, held), two 64-byte completions back for each. The far link drops: one all-ones answer. The requester's link drops: no answer, and the far completions that follow dropped without a log or count. After each re-arm a read reusing the tag gets its own data
    * - ``test_containment_bound_all_tags_and_budget``
-     - with TX X held until the far link drops: 128 arrived 512-byte reads and 32 more in the NP queue in CA mode, and 4 KB reads at the grant budget in all-ones mode at near MPS 256 and 128. The figure from the event to the last answer beat is printed as ``RESULT`` and must be at most 1,000 cycles
+     - with TX X held until the far link drops: 128 arrived 512-byte reads and 32 more in the NP queue in CA mode, and 4 KB reads at the grant budget in all-ones mode at near MPS 256 and 128. In all-ones mode the grants issued before ``ALL_ONES`` was set are first used by register reads, and the controller must then hold 11 or 9 unused grants. The figure from the event to the last answer beat is printed as ``RESULT`` and must be at most 1,000 cycles. A real answer to a read whose first completion had not started is reported as the known limitation of the tag tracker
    * - ``test_link_down_with_completions_queued_toward_failed_side``
      - host B's window and BAR0 reads answered into a held TX B when link B drops: nothing from before the event leaves on TX B after the link returns, and reads that reuse the tags get their own data
    * - ``test_link_down_with_unstarted_writes_ahead_of_completion``
@@ -494,6 +505,8 @@ The two containment tests drive ``i_link_up`` and tell the message model of the 
      - one side armed (twice) leaves the bridge contained for 2,400 cycles, then re-arm with A first and with B first
    * - ``test_window_traffic_while_contained``
      - five writes and four reads of the live host while contained and quiet: ``CONT_DROPPED`` exactly 5, CA and all-ones answers, ``CONT_HDR`` the first write's header
+   * - ``test_long_writes_while_contained_counted``
+     - six writes of two to four payload beats from the live host while contained and quiet: ``CONT_DROPPED`` exactly 6 and nothing delivered
    * - ``test_flr_in_mid_write_discards_rest_of_tlp``
      - FLR of B after the header and two payload beats of a 256-byte write whose last beats hold a configuration write and a BAR0 write header, presented after the FLR ends: nothing applied or logged
    * - ``test_flr_then_late_completion_for_held_tag``
@@ -501,7 +514,7 @@ The two containment tests drive ``i_link_up`` and tell the message model of the 
    * - ``test_initiate_flr_completion_first``
      - host B writes Initiate Function Level Reset under traffic from A: the completion arrives, then code 4 is recorded for B
    * - ``test_egress_stall_contains_and_live_host_keeps_access``
-     - B's far credits frozen with ``STALL_TIMEOUT`` 2 us while A writes and reads: the event is seen no earlier than 2 us and no later than 3 us (plus a poll) after the last header on TX B, A's reads are answered and A's BAR0 reads back
+     - B's far credits frozen with ``STALL_TIMEOUT`` 4 us after A's writes and reads: ``CONT_STATUS`` polled from A shows the event no earlier than 4 us and no later than 5 us after the last header on TX B, A's reads are answered within the bound, writes and reads from A after the window are dropped and answered with CA, and A's BAR0 reads back
    * - ``test_segments_invalid_after_global_reset_and_flr``
      - out of the global reset from random state the bridge is armed and a write to a never programmed segment is dropped and logged, and after an FLR, re-enumeration and re-arm so are writes to the three segments valid before it
 

@@ -6,7 +6,7 @@ from cocotb_bus.bus import Bus
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 
 from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES
-from .scoreboard import EVENT_SLACK
+from .scoreboard import EVENT_LATENCY
 from .tlp_stream import beats_to_tlp
 
 CREDIT_CLASSES = ("ph", "pd", "nph", "npd", "cplh", "cpld")
@@ -314,7 +314,7 @@ class Controller:
 
     def discard_beat(self, cycle):
         self.tx_offered = None
-        if cycle > self.tx_discard + 1 + EVENT_SLACK:
+        if cycle > self.tx_discard + 1 + EVENT_LATENCY:
             self.env.scoreboard.error(f"TX {self.name} cycle {cycle}: beat taken while the link is down or in hot reset")
         if not self.tx_beats and self.tx_bus.tdata.value.is_resolvable:
             self.discard_tx_header(self.tx_bus.tdata.value.integer)

@@ -1055,6 +1055,10 @@ class Model:
         side = self.sides[name]
         far = self.sides[self.peer(name)]
         translated, entry = self.translate(name, window, item.address)
+        if self.cont.contained:
+            # Containment comes before the window checks. Only the low address bits reach the synthesized
+            # answer, and translation keeps them, so an entry never written does not matter here.
+            return self.contained_ingress(side, far, item, translated, outcome)
         if not entry.valid:
             return refuse(CAUSE_INVALID_SEGMENT)
         if side.rid_enable and not side.rid_hit(item.requester_id):
@@ -1063,8 +1067,6 @@ class Model:
             return refuse(CAUSE_MASTER_DISABLED)
         if not (entry.low_known and entry.high_known):
             raise ValueError(f"side {name} window {window}: segment base was never written, translation unknown")
-        if self.cont.contained:
-            return self.contained_ingress(side, far, item, translated, outcome)
         if item.fmt_type in MEMORY_READS:
             outcome.read = ForwardedRead(side, far, item, translated)
             outcome.action = "read forwarded"

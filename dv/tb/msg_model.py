@@ -159,6 +159,7 @@ class MessageModel:
         self.model = model
         self.groups = count()
         self.listeners = []  # called with (name, MsixWrite, cycle) for every MSI-X write seen
+        self.may_start = lambda name, cycle, deadline: cycle <= deadline  # the scoreboard's rule after an event
         self.flush()
 
     def flush(self):
@@ -337,9 +338,9 @@ class MessageModel:
         index = next((n for n in matches if not owed[n].optional), matches[0])
         msix = owed.pop(index)
         problems = []
-        if msix.deadline is not None and cycle > msix.deadline:
+        if msix.deadline is not None and not self.may_start(name, cycle, msix.deadline):
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} toward the failed side after the event, "
-                            f"which must stop it by cycle {msix.deadline}")
+                            f"and not as the one TLP that may follow on TX {name} after cycle {msix.deadline}")
         earlier = [other for other in owed[:index] if other.group == msix.group and not other.optional]
         if earlier and not msix.optional:
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} before {earlier[0].summary()} "

@@ -7,13 +7,14 @@ from .model import LOCKED_READS, MEMORY_READS, MEMORY_WRITES
 from .tlp_stream import apply_care, tlp_diff
 
 SEARCH_DEPTH = 64
-# Cycles from the clock edge that samples an event's input to the edge by which its effect must show on TX.
-# The specification places an event and a TX header in one cycle, and the inputs may pass one register.
-EVENT_SLACK = 2
+# Edges from the one that samples an event's input to the last at which a TX header still counts as started.
+# The bridge acts on an event two cycles after its input changes.
+EVENT_LATENCY = 2
 # A write received on a failed side this recently may still sit in its receive pipeline, where the
 # specification discards it, so it may or may not be counted in CONT_DROPPED.
 RX_PIPELINE_CYCLES = 64
 PIECE_READS = MEMORY_READS - LOCKED_READS
+REAL_AFTER_EVENT = "real data after the event where the synthesized response is owed"
 
 
 class ReadRecord:
@@ -58,6 +59,7 @@ class Scoreboard:
         self.errors = []
         self.flush()
         self.matched = Counter()
+        model.msg.may_start = self.may_start
 
     def flush(self):
         """Forget every expectation, as after a global reset."""
@@ -126,6 +128,7 @@ class Scoreboard:
     # OBSERVATIONS
     def observe(self, name, tlp, cycle):
         kind = (tlp.fmt, tlp.type)
+        self.note_start(name, cycle)
         if tlp.is_message():
             self.observe_message(name, tlp, cycle)
         elif kind in MEMORY_WRITES:
@@ -179,9 +182,9 @@ class Scoreboard:
 
         piece = queue.popleft()
         read = piece.read
-        if read.settle_by is not None and cycle > read.settle_by:
-            self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, "
-                       f"which must stop it by cycle {read.settle_by}")
+        if read.settle_by is not None and not self.may_start(name, cycle, read.settle_by):
+            self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, and not as "
+                       f"the one TLP that may follow on TX {name} after cycle {read.settle_by}")
         expected = self.model.piece_request(piece, tlp.tag)
         if expected != tlp:
             self.error(f"TX {name} cycle {cycle}: {piece.summary()} differs: {tlp_diff(expected, tlp)}")
@@ -350,6 +353,7 @@ class Scoreboard:
         self.messages_waived = {"A": Counter(), "B": Counter()}
         self.tx_cuts = {"A": 0, "B": 0}  # writes cut on a failed TX, which may or may not be counted
         self.events = []
+        self.first_after = {"A": {}, "B": {}}  # per TX, event boundary -> start cycle of the first TLP after it
 
     def group_write(self, outcome):
         if outcome.forwarded:
@@ -369,10 +373,24 @@ class Scoreboard:
         self.open_reads.add(record)
         self.completions[name].setdefault(read.key, deque()).extend(outcome.local_answer)
 
+    # The first TLP to start on a TX after an event's boundary may be one the egress had already chosen, so
+    # it is the only TLP from before the event that may still start there. A TX cut by a link down or hot
+    # reset of its own side gets no such TLP.
+    def note_start(self, name, cycle):
+        for boundary, first in self.first_after[name].items():
+            if first is None and cycle > boundary:
+                self.first_after[name][boundary] = cycle
+
+    def may_start(self, name, cycle, settle_by):
+        return cycle <= settle_by or self.first_after[name].get(settle_by) == cycle
+
     def contain(self, codes, cycle, latest=None):
         """An event of the sides in codes: what was in flight may now go either way, within the rules."""
-        settle_by = (cycle if latest is None else latest) + EVENT_SLACK
+        settle_by = (cycle if latest is None else latest) + EVENT_LATENCY
         self.events.append((cycle, settle_by, dict(codes)))
+        for name in ("A", "B"):
+            cut = codes.get(name) in (1, 2)
+            self.first_after[name].setdefault(settle_by, -1 if cut else None)
         for name in ("A", "B"):
             for tlp in self.posted[name]:
                 group = tlp.group
@@ -432,10 +450,10 @@ class Scoreboard:
             self.drop_optional(name, index)
         queue.popleft()
         group = candidate.group
-        late = cycle > group.settle_by
+        late = not self.may_start(name, cycle, group.settle_by)
         if candidate.part == 0 and late:
             self.error(f"TX {name} cycle {cycle}: write from before the event in cycle {group.event_cycle} started "
-                       f"after cycle {group.settle_by}: {tlp.summary()}")
+                       f"after cycle {group.settle_by}, and not as the one TLP that may follow: {tlp.summary()}")
         elif candidate.part and late and group.destination_failed:
             self.error(f"TX {name} cycle {cycle}: second part of a split write sent to the failed side after the "
                        f"event in cycle {group.event_cycle}: {tlp.summary()}")
@@ -455,7 +473,7 @@ class Scoreboard:
         """First completion of a read outstanding at an event; True when it has been dealt with here."""
         real = record.real
         mode = record.mode
-        if real and cycle <= record.settle_by and apply_care(real[0], tlp) == tlp:
+        if real and self.may_start(name, cycle, record.settle_by) and apply_care(real[0], tlp) == tlp:
             # the answer started by the event, so it is the real one
             self.completions[name][record.read.key] = real
             record.mode = None
@@ -474,6 +492,13 @@ class Scoreboard:
             self.error(f"TX {name} cycle {cycle}: answer to {record.read.summary()}, a read of the failed side, "
                        f"after the event: {tlp.summary()}")
             return True
+        if real and real[0].status == CplStatus.SC and apply_care(real[0], tlp) == tlp:
+            # The rest of the real answer is then matched as usual, so this shows once per read.
+            self.error(f"TX {name} cycle {cycle}: {REAL_AFTER_EVENT} for {record.read.summary()}, whose first "
+                       f"completion had not started by cycle {record.settle_by}: {tlp.summary()}")
+            self.completions[name][record.read.key] = real
+            record.mode = None
+            return False
         if real and real[0].status != CplStatus.SC and apply_care(real[0], tlp) == tlp:
             # a far error answer that was waiting is an equally good single answer
             self.completions[name][record.read.key] = real
@@ -482,7 +507,7 @@ class Scoreboard:
 
     def observe_optional_completion(self, name, key, tlp, cycle):
         queue, settle_by = self.optional_completions[name][key]
-        if cycle <= settle_by and apply_care(queue[0], tlp) == tlp:
+        if self.may_start(name, cycle, settle_by) and apply_care(queue[0], tlp) == tlp:
             queue.popleft()
             if not queue:
                 del self.optional_completions[name][key]
@@ -520,8 +545,16 @@ class Scoreboard:
             elif whole and (not group.source_failed or group.event_cycle - received > RX_PIPELINE_CYCLES):
                 low += 1
             high += 1
-        high += self.tx_cuts["A"] + self.tx_cuts["B"] + self.model.cont.dropped_possible
+        # a write cut on a failed TX had started, so it is not counted, and it may be one counted above
+        cuts = self.tx_cuts["A"] + self.tx_cuts["B"]
+        low = max(0, low - cuts)
+        high += cuts + self.model.cont.dropped_possible
         return low, high
+
+    def settle_dropped(self):
+        """CONT_DROPPED was read or cleared, so the writes lost so far are accounted for."""
+        self.event_groups = []
+        self.tx_cuts = {"A": 0, "B": 0}
 
     # STATUS
     def outstanding(self):

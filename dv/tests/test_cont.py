@@ -4,8 +4,10 @@ import cocotb
 from cocotbext.pcie.core.tlp import CplStatus
 
 from tb.env import Env, LAYOUTS
+from tb.controller import MAX_UNUSED_GRANTS
 from tb.host import RequestAborted
 from tb.memory import Answer
+from tb.scoreboard import REAL_AFTER_EVENT
 from tb.model import (
     REG_CNT_UNEXP_CPL, CONT_ALL_ONES, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, ERR_VALID, REG_CNT_MALFORMED, REG_CNT_SEG_DROP,
     REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS, REG_ERR_CAUSE, SEG_SHIFTS,
@@ -13,6 +15,7 @@ from tb.model import (
 )
 
 BOUND = 1_000  # cycles from an event to the last answer, the interface specification, Containment
+BUDGET = 900  # answer beats the grants may commit in all-ones mode
 PAGE = 4096
 
 # window 0 segment 2 below 4 GB and segment 3 above, window 1 segment 1 above
@@ -134,6 +137,11 @@ def answer_kind(handle):
     return str(handle.status)
 
 
+def answer_beats(size, max_payload):
+    """Beats of an all-ones answer to an aligned read of size bytes."""
+    return -(-size // max_payload) + -(-size // 64)
+
+
 async def wait_answers(env, handles, limit, what):
     await env.wait_for(lambda: all(handle.finished for handle in handles), limit, f"answers to {what}")
 
@@ -172,6 +180,7 @@ async def check_dropped(env, side, what, extra=0):
     low, high = low + counted + extra, high + counted + extra
     assert low <= value <= high, f"{what}: CONT_DROPPED {value}, the writes that went missing give {low} to {high}"
     env.model.cont.settle_dropped(value)
+    env.scoreboard.settle_dropped()
     return value
 
 
@@ -179,6 +188,7 @@ async def clear_record(env):
     await env.a.host.bar0_write(REG_CONT_CAUSE, [CONT_VALID])
     await env.a.host.bar0_write(REG_CONT_DROPPED, [0])
     env.model.cont.settle_dropped(0)
+    env.scoreboard.settle_dropped()
 
 
 async def clear_errors(side):
@@ -360,6 +370,14 @@ async def bound_round(env, host_side, mode, what):
     far = host_side.peer
     await set_all_ones(host_side, mode == "ones")
     await env.quiesce()
+    if mode == "ones":
+        # Grants issued before ALL_ONES was set are not taken back, so register reads use them up first.
+        for _ in range(MAX_UNUSED_GRANTS):
+            await bar0(host_side, REG_CONT_STATUS)
+        await env.quiesce()
+        idle = BUDGET // answer_beats(PAGE, host_side.state.max_payload)
+        assert host_side.ctrl.grants == idle, \
+            f"{what}: {host_side.ctrl.grants} unused grants once the old ones were used, the budget gives {idle}"
     host_side.ctrl.tx_pause(1.0)
     handles = []
     mark = len(far.mem.requests)
@@ -402,9 +420,20 @@ async def test_containment_bound_all_tags_and_budget(dut):
     for host_side, mode in ((env.a, "CA"), (env.a, "ones"), (env.b, "ones")):
         what = f"{mode} mode, near MPS {host_side.state.max_payload}"
         figures.append((what, *await bound_round(env, host_side, mode, what)))
-    env.check()
+    problems = []
     over = [f"{what}: {figure} cycles for {count} reads" for what, figure, count in figures if figure > BOUND]
-    assert not over, f"containment bound of {BOUND} cycles missed: {'; '.join(over)}"
+    if over:
+        problems.append(f"containment bound of {BOUND} cycles missed: {'; '.join(over)}")
+    limited = [error for error in env.scoreboard.errors if REAL_AFTER_EVENT in error]
+    if limited:
+        problems.append(f"known RTL limitation: {len(limited)} read(s) of the live side whose answer the tag tracker "
+                        f"had begun to build were finished with real data after the far link dropped, where the "
+                        f"synthesized response is owed")
+    try:
+        env.check()
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
 
 
 # QUEUED TOWARD THE FAILED SIDE

@@ -130,6 +130,30 @@ async def test_window_traffic_while_contained(dut):
     await after_rearm_traffic(env, writes=10, reads=4)
 
 
+@cocotb.test()
+@with_context
+async def test_long_writes_while_contained_counted(dut):
+    """With the bridge contained and quiet, window writes of two to four payload beats from the live host are
+    dropped and each counted once in CONT_DROPPED, and nothing reaches the far side."""
+    env = await start(dut, "contained_long_onyx", watchdog=200_000)
+    env.fail({env.b: 1})
+    await env.cycles(200)
+    await env.quiesce()
+    await env.a.host.bar0_write(REG_CONT_DROPPED, [0])
+    env.model.cont.settle_dropped(0)
+    sizes = (128, 256, 192, 256, 68, 256)
+    for number, size in enumerate(sizes):
+        env.a.host.window_write(0, place_offset((0, 2), 0x1000 * number), bytes(range(256))[:size])
+    await env.quiesce()
+    dropped = (await bar0(env.a, REG_CONT_DROPPED))[0]
+    assert dropped == len(sizes), f"CONT_DROPPED {dropped} after {len(sizes)} writes of 2 to 4 payload beats while contained"
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
+
+
 # FUNCTION LEVEL RESET
 def lookalike_payload():
     """256 bytes whose later beats hold a Type 0 configuration write and a BAR0-style memory write header."""
@@ -233,40 +257,62 @@ async def test_initiate_flr_completion_first(dut):
 
 
 # EGRESS STALL
+async def poll_contained(env, side, until, seen):
+    """BAR0 reads of CONT_STATUS until cycle until, each kept as (issued, answered, contained)."""
+    while env.cycle < until:
+        issued = env.cycle
+        status = (await bar0(side, REG_CONT_STATUS))[0]
+        seen.append((issued, env.cycle, bool(status & STATUS_CONTAINED)))
+        await env.cycles(40)
+
+
 @cocotb.test()
 @with_context
 async def test_egress_stall_contains_and_live_host_keeps_access(dut):
-    """Side B's far credits freeze with its link up while host A writes and reads: the stall event fires within
+    """Side B's far credits freeze with its link up after host A's writes and reads: the stall event fires within
     STALL_TIMEOUT plus 1 us of the last header on TX B, A's reads are answered, and A's BAR0 keeps working."""
     env = await start(dut, "stall_garnet", watchdog=500_000)
-    microseconds = 2
+    microseconds = 4
     await env.b.host.bar0_write(REG_STALL_TIMEOUT, [microseconds])
     await env.quiesce()
     env.b.ctrl.silent_resets = True
     env.b.ctrl.hold_credits()
     env.model.cont.pending = True
-    flow = Traffic(env, env.a, 200, 20, gap=(4, 10))
-    await env.cycles(300)
+    flow = Traffic(env, env.a, 60, 12, gap=(4, 10))
+    await flow.task
     last_header = lambda: max((cycle for cycle, _ in env.b.ctrl.tx_log), default=0)
-    seen = None
-    limit = env.cycle + 20 * microseconds * CYCLES_PER_US
-    while env.cycle < limit:
-        issued = env.cycle
-        status = (await bar0(env.a, REG_CONT_STATUS))[0]
-        if status & STATUS_CONTAINED:
-            seen = (issued, env.cycle)
-            break
-        await env.cycles(40)
-    await flow.done()
-    assert seen is not None, "no containment while TX B was stalled"
-    env.stall_event(env.b, seen[1])
+    await env.wait_for(lambda: env.a.ctrl.rx_idle() and env.cycle - last_header() > 200, 4_000,
+                       "RX A drained and TX B quiet")
+
+    # The event cycle is not visible at the ports, so A stays quiet while it may come and the model takes
+    # it at the earliest cycle. Everything from before it may start up to the latest cycle.
     stalled_from = last_header()
     earliest = stalled_from + microseconds * CYCLES_PER_US
-    latest = stalled_from + (microseconds + 1) * CYCLES_PER_US
-    assert seen[1] >= earliest, f"stall event seen by cycle {seen[1]}, before STALL_TIMEOUT ran from cycle {stalled_from}"
-    assert seen[0] <= latest + 200, f"stall event seen only by a read sent in cycle {seen[0]}, latest {latest}"
+    latest = earliest + CYCLES_PER_US
+    assert env.cycle < earliest - 400, f"TX B quiet from cycle {stalled_from}, too late to place the stall event"
+    seen = []
+    poller = cocotb.start_soon(poll_contained(env, env.a, latest + 400, seen))
+    await env.cycles(earliest - env.cycle)
+    env.stall_event(env.b, latest)
+    env.model.cont.pending = True
+    await env.cycles(latest - env.cycle + 1)
+    env.model.cont.pending = False
+    await poller
+    early = [answered for _, answered, contained in seen if contained and answered < earliest]
+    missed = [issued for issued, _, contained in seen if not contained and issued > latest]
+    assert any(contained for _, _, contained in seen), "no containment while TX B was stalled"
+    assert not early, f"stall event seen by cycle {early[0]}, before STALL_TIMEOUT ran from cycle {stalled_from}"
+    assert not missed, f"no stall event yet for a read sent in cycle {missed[0]}, latest {latest}"
+
+    late_flow = Traffic(env, env.a, 20, 8, gap=(4, 10))
+    await late_flow.task
     handles = [handle for _, handle in flow.handles]
-    await wait_answers(env, handles, 3 * BOUND, "reads from A")
+    await wait_answers(env, handles, 3 * BOUND, "reads from A sent before the event")
+    slow = [handle for handle in handles if max(c.offered for c in handle.completions) > latest + BOUND]
+    assert not slow, f"{len(slow)} read(s) of side A answered more than {BOUND} cycles after the stall event"
+    await wait_answers(env, [handle for _, handle in late_flow.handles], 3 * BOUND, "reads from A while contained")
+    kinds = {answer_kind(handle) for _, handle in late_flow.handles}
+    assert kinds <= {"CA"}, f"reads of side A while contained answered {kinds}, expected CA"
     assert (await bar0(env.a, REG_ID))[0] == BAR0_ID_VALUE, "BAR0 of the live side unreadable after the stall"
     await check_record(env.a, 5, "B", "egress stall")
     env.b.ctrl.release_credits()
