@@ -227,7 +227,7 @@ A completion received on RX Y is matched by its Tag against the pieces of direct
 
 The first byte a piece expects is its address with the offset of its First DW BE (offset 0 when the First DW BE is 0), and the bytes it expects are counted from its Length and byte enables as for any read (a piece of one DW with byte enables 0 expects one byte). A CplD delivers the bytes from its Lower Address to the end of its last DW, or to the end of the piece if that comes first, and the next completion of the piece must start at the following DW. A piece is complete when the bytes it expects reach zero.
 
-A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion that passes the checks for a piece of a read that has already been ended (by an error status or a timeout of another piece) is dropped without a log or count. A CplD that rx Y finds malformed after its header was checked (Length and beat count disagree) is dropped and logged as malformed, and its piece expects nothing more, so later completions for it are unexpected and the piece times out.
+A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion that passes the checks for a piece of a read that has already been ended (by an error status, a timeout of another piece or a containment event) is dropped without a log or count. For such a piece the Requester ID is not checked, because an FLR of side Y resets side Y's ID while the piece is still outstanding. A CplD that rx Y finds malformed after its header was checked (Length and beat count disagree) is dropped and logged as malformed, and its piece expects nothing more, so later completions for it are unexpected and the piece times out.
 
 Answers to host X
 ~~~~~~~~~~~~~~~~~

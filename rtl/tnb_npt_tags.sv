@@ -174,6 +174,7 @@ module tnb_npt_tags
   tlp_cpl_dw2_t                cpl_dw2;
   logic         [   TAG_W-1:0] cpl_tag;
   logic                        cpl_form_ok;
+  logic                        cpl_rid_ok;
   logic                        cpl_data;
   logic                        cpl_error;
   logic         [ COUNT_W-1:0] cpl_byte_count;
@@ -201,8 +202,8 @@ module tnb_npt_tags
         && (cpl_dw0.length <= CPL_LENGTH_MAX);
     cpl_error = (cpl_dw0.fmt == FMT_3DW) && (cpl_dw0.kind == TYPE_CPL)
         && (cpl_dw1.status inside {CPL_UR, CPL_CA});
-    cpl_form_ok = !cpl_dw0.tag9 && !cpl_dw0.tag8 && !cpl_dw2.tag[7]
-        && (cpl_dw2.requester_id == i_far_cfg.id) && (cpl_data || cpl_error);
+    cpl_form_ok = !cpl_dw0.tag9 && !cpl_dw0.tag8 && !cpl_dw2.tag[7] && (cpl_data || cpl_error);
+    cpl_rid_ok = (cpl_dw2.requester_id == i_far_cfg.id);
 
     // A CplD delivers from its lower address to the end of its last DW or of the piece. One
     // that runs past the piece's last DW would write over lines of the slot, so it fails the
@@ -220,10 +221,13 @@ module tnb_npt_tags
         && (COUNT_W'(cpl_dw0.length) <= cpl_dws_needed));
     cpl_last = cpl_error || (cpl_left == '0);
 
-    check_data = i_cpl_valid && cpl_form_ok && cpl_match && cpl_data
+    check_data = i_cpl_valid && cpl_form_ok && cpl_rid_ok && cpl_match && cpl_data
         && (cpl_state inside {TAG_ISSUED, TAG_PARTIAL});
-    check_error = i_cpl_valid && cpl_form_ok && cpl_match && cpl_error
+    check_error = i_cpl_valid && cpl_form_ok && cpl_rid_ok && cpl_match && cpl_error
         && (cpl_state inside {TAG_ISSUED, TAG_PARTIAL});
+
+    // An FLR of the far side resets its ID, so a late completion for an orphaned piece
+    // still carries the old one and is dropped without the ID check
     check_orphan = i_cpl_valid && cpl_form_ok && cpl_match && (cpl_state == TAG_ORPHAN);
     check_unexp = i_cpl_valid && !(check_data || check_error || check_orphan);
   end

@@ -889,8 +889,7 @@ module tnb_rx
 
   a_beat_only_in_kept_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pld_valid |-> !flush && ((s3_valid_r && s3_window_r && s3_posted_write_r && i_seg_valid &&
-                                  i_rid_ok && i_far_master_enable) ||
+      o_pld_valid |-> !flush && ((s3_forward && s3_posted_write_r) ||
                                  (s4_valid_r && s4_counted && !s4_error_r)));
 
   // A counted write leaves S4 in the cycle of its commit, so a drop never meets a
