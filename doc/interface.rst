@@ -447,7 +447,7 @@ Containment block
    * - 0x110 to 0x11C
      - ``CONT_HDR0`` to ``CONT_HDR3``
      - RO
-     - header of the first TLP dropped or answered at ingress because of containment, held while ``CONT_CAUSE`` bit 30 is set
+     - header of the first TLP dropped or answered at ingress because of containment, held while ``CONT_CAUSE`` bit 30 is set, and 0 while it is clear
    * - 0x120
      - ``CONT_DROPPED``
      - WC
