@@ -566,8 +566,8 @@ The findings are listed in the design review. Parts of a finding that belong to 
    * - 18
      - ``test_containment_bound_all_tags_and_budget``
 
-Planned tests for parts not built
----------------------------------
+Planned tests
+-------------
 
 The directed tests that the design review fixed for containment are written (see Containment and the findings table above). The protocol models add these, which are not written yet. ``test_flr_then_late_completion_for_held_tag`` covers the first half of ``test_flr_late_completion_dropped``.
 
@@ -589,13 +589,12 @@ The directed tests that the design review fixed for containment are written (see
 Mutation
 --------
 
-``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Row m13 left the table when the cfg read mux it changed was rewritten as an if chain with the message registers. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv`` and m15 in ``tnb_egr_tx.sv``), and rows m02 and m17, whose statements gained a term (the rx function reset flush and the egress credit advance), keep their operator on the changed statement. Row m01 is waived as equivalent, with its reason in the table. The rows for containment and the message unit are drawn when those land.
+``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Row m13 left the table when the cfg read mux it changed was rewritten as an if chain with the message registers. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv`` and m15 in ``tnb_egr_tx.sv``), and rows m02 and m17, whose statements gained a term (the rx function reset flush and the egress credit advance), keep their operator on the changed statement. Row m01 is waived as equivalent, with its reason in the table. Rows m27 to m29 (containment), m30 and m31 (message unit) and m32 (cfg, in place of m13) were drawn when those units' tests first passed, which brings the table to 30 rows, 16 in control logic.
 
 Not checked
 -----------
 
 - Counter saturation at all ones, because 2^32 errors cannot be simulated. Only the clear on write and the count are checked.
 - An error raised in the cycle its kind of message is being sent, which the tests cannot place from the ports.
-- The message and MSI-X registers, and the ``EVENT_VECTOR`` interrupt of a containment event, which belong to the message tests.
 - The exact set of writes dropped at an event and the exact cycle of the event's effect, which the ports do not fix. The scoreboard accepts every outcome the specification allows (see Containment).
 - Three or more values of ``CPL_TIMEOUT`` with pieces outstanding at once. Only a change between two values is tested.
