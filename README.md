@@ -31,14 +31,11 @@ Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on eac
 - BAR0 register file: identification, error log and counters, segment tables and requester-ID table, with table writes ordered exactly with the lookups of the same RX stream.
 - Malformed, unsupported, poisoned and refused TLPs handled as the error table of the specification gives, with Device Status bits and ERR_COR, ERR_NONFATAL and ERR_FATAL messages.
 - Far credit gating on cumulative counters with infinite flags, and the non-posted grant toward the controller.
+- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the answer had begun), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished.
+- Doorbells, scratchpads and MSI-X per side: peer doorbell and scratchpad writes travel the posted queue and are applied behind the writes sent before them, so the interrupt never passes its data. MSI-X table, PBA, vector and function masks.
+- A C header for the BAR0 map (`sw/tnb_regs.h`), checked by `make test` against the offsets of the specification.
 
 Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
-
-## Not built yet
-
-- Containment: the link-state inputs are not acted on, and the containment registers read as zero except `CPL_TIMEOUT` and `CONT_CTRL.ALL_ONES`.
-- Doorbells, scratchpads and MSI-X: their registers read as zero.
-- The software register header.
 
 ## Measured results
 
@@ -80,17 +77,23 @@ make -k lint elab mutants test
 | `dv/` | testbench (`dv/tb`), tests (`dv/tests`), Murphi models, mutation table and scripts |
 | `doc/` | interface specification, design notes, design review, verification plan |
 | `syn/` | flow configuration, constraints, synthesis make fragment, elaboration script and macro black boxes |
+| `sw/` | the C header of the BAR0 register map, `tnb_regs.h` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known, and is empty in this release.
+Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- Containment is not built, so the link-state inputs are ignored, the 1,000-cycle containment bound is not measured and a partner that resets or stops returning credits is not contained. TLPs already taken into the egress stages are not yet part of any flush.
-- Doorbells, scratchpads, MSI-X and the software register header are not built.
+- `test_cont.test_containment_bound_all_tags_and_budget` fails. A read whose answer the tag tracker had begun to build before an event that fails only the far side (its completions already in the emission FIFO or the egress stage, a few reads at most) is finished with its real data, while the specification wants the synthesized response. The answer kind is fixed when the emission takes the read, and moving that decision to the first completion's start on TX was not done.
+- The 1,000-cycle containment bound is met in Completer Abort mode but missed in all-ones mode (see Measured results), because the emission leaves idle cycles between synthesized all-ones completions.
+- `test_cont.test_hot_reset_and_flr_each_side_mid_traffic` fails. After an FLR of side A in mid-traffic a far completion received after the reset is logged as malformed, and the model expects the reset Requester ID on two pieces that were chosen before the event.
+- The coverage and formal targets, which CI adds once every unit runs at the top level, are not built yet. `make pnr` has never been run.
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take about an hour of simulation. It runs when named with `TESTCASE`. The timeout at 1, 7 and 10 us runs in every `make test`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
-- The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Containment will have to hand back the cost of reads it answers or drops.
+- The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
+- A partner that stops taking TX beats in the middle of a TLP with its link up is contained by the egress stall, but the TLP on the port and the writes behind it stay in the egress until that link goes down, so the flush does not finish and re-arm waits for it. The stall timer restarts after each function reset, so such a partner can raise the stall event again.
+- A second Initiate Function Level Reset written while the first waits for its completion to start is completed but starts no reset of its own.
+- An MSI-X vector raised again in the cycle its previous write starts on TX is sent twice, and a vector whose mask is set in the cycle it is taken by the egress is still sent.
+- `rtl/tnb_rx.sv` holds about 690 lines of logic, past the 600 at which a file is split.
 - Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner. `i_tx_tready` reaches the egress decision and from there the tag tracker and ord in the same cycle, which is among the worst paths. Layout has not been run.
-- The coverage and formal targets wait until every unit runs at the top level. 25 of the 30 mutant rows are drawn (rx, xlat, ord, npt, egr, cfg), and the rows of containment and the message unit wait for those units.
