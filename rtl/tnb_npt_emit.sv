@@ -281,8 +281,11 @@ module tnb_npt_emit
   // The descriptor is popped while its context row is read. The pop looks only at
   // registered state, and a descriptor that cannot move on reads its row again, so the
   // row is on the RAM output in the cycle it moves. Answer-only reads from ord share the
-  // stage and take turns with the descriptors. The answer kind is read from the read state
-  // when the answer moves on, which is the point where containment can no longer change it.
+  // stage and are taken only while no descriptor is offered. The descriptors of the reads
+  // outstanding at an event are pushed one per cycle from the event, so those reads are
+  // answered ahead of the ones that the freed budget lets in later, as the containment bound
+  // needs. The answer kind is read from the read state when the answer moves on, which is the
+  // point where containment can no longer change it.
   logic      take_valid_r;
   cpl_desc_t take_desc_r;
   logic      take_ans_r;  // the stage holds an answer-only read
@@ -294,7 +297,6 @@ module tnb_npt_emit
   logic      take_drop;
   logic      take_hold;
   logic      pick_ans;
-  logic      prefer_ans_r;
   logic      read_valid_r;
   logic      plan_free;
   logic      head_room;
@@ -313,7 +315,7 @@ module tnb_npt_emit
       && !i_event_near;
   assign take_drop = take_valid_r && take_orphan && release_free;
   assign take_hold = take_valid_r && !take_move && !take_drop;
-  assign pick_ans = i_ans_valid && (!i_head_valid || prefer_ans_r);
+  assign pick_ans = i_ans_valid && !i_head_valid;
   assign o_head_pop = i_head_valid && !pick_ans && !take_hold;
   assign o_ans_pop = pick_ans && !take_hold;
   assign context_ren = i_rst_n && (o_head_pop || take_hold);
@@ -325,12 +327,8 @@ module tnb_npt_emit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_valid_r <= 1'b0;
-      prefer_ans_r <= 1'b0;
     end else begin
       take_valid_r <= o_head_pop || o_ans_pop || (take_hold && !(i_event_near && take_ans_r));
-      if (o_head_pop || o_ans_pop) begin
-        prefer_ans_r <= o_head_pop;
-      end
     end
   end
 
@@ -980,7 +978,13 @@ module tnb_npt_emit
 
   // Answer-only reads and containment
   a_ans_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_pop |-> i_ans_valid && !o_head_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ans_pop |-> i_ans_valid && !i_head_valid && !o_head_pop);
+
+  // The stage takes a new answer in every cycle it is free and one is offered
+  a_take_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !take_hold && (i_head_valid || i_ans_valid) |-> o_head_pop || o_ans_pop);
 
   a_ans_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid |-> !$isunknown(
