@@ -74,7 +74,7 @@ First review
      - In all-ones mode 128 outstanding 512-byte reads need 1,280 beats, past the 1,000-cycle containment bound.
      - target missed
      - A grant is given only while the cost of every accepted read's synthesized answer stays at or below 900 beats.
-     - test_read_budget (the budget), test_cont.test_containment_bound_all_tags_and_budget (failing: the all-ones bound is missed)
+     - test_read_budget (the budget), test_cont.test_containment_bound_all_tags_and_budget (its bound figures are met, and it fails on the answers already begun)
 
 Second review
 -------------
@@ -117,4 +117,4 @@ Second review
      - In CA mode, 128 fully arrived 512-byte reads need 1,280 beats when the other link drops. In all-ones mode at MPS 128 a 4 KB read costs 96 beats, not 80.
      - target missed
      - Every read whose completion has not started gets the synthesized response, and the grant cost is computed from the near side's MPS.
-     - test_cont.test_containment_bound_all_tags_and_budget (failing: real data for answers already begun, and the all-ones bound is missed)
+     - test_cont.test_containment_bound_all_tags_and_budget (its bound figures are met, and it fails on the answers already begun)
