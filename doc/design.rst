@@ -399,9 +399,10 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - msg X
      - Doorbells, scratchpads, MSI-X table and PBA, markers from egr X, the MSI-X writes toward TX X as a sixth egress source, and ``irq`` from cont.
 
+The emission's take stage takes an answer-only read only while no descriptor is offered. The descriptors of every read outstanding at an event are pushed one per cycle from the event, so they are answered before any read that the freed answer budget lets in afterwards, which is what keeps the all-ones answers within the bound.
+
 Where the containment build differs from the plan:
 
-- The emission's take stage takes an answer-only read only while no descriptor is offered. The descriptors of every read outstanding at an event are pushed one per cycle from the event, so they are answered before any read that the freed answer budget lets in afterwards, which is what keeps the all-ones answers within the bound.
 - A window read blocked at ingress is not answered by cfg. It keeps its place in the NP queue with ``answer_only`` set, and ord hands it to the tag tracker, whose emission already builds Completer Abort and all-ones answers split at the near MPS. The NP entry reserved by its grant is used, so the grant counts are unchanged, and the answer is not ordered against posted writes.
 - The egress treats a TLP as started once the arbiter has chosen it, at most one TLP ahead of the port, so on an event that TLP is still sent (except on a failed side's TX after a link down or hot reset). Dropping it would mean handing back credits and a read tag that were already charged. The specification states this (Containment, Events).
 - The tag tracker fixes the kind of a read's answer when the emission takes its descriptor, not when its first completion starts on TX. On an event that fails only the far side, the reads whose answers the emission has already begun (those in its output FIFO or the egress stage, a few at most) finish with their real data instead of the synthesized response. Every read still gets exactly one answer and the bound holds, but this differs from the specification and is listed as a known issue.
