@@ -461,8 +461,8 @@ Every test also checks its results directly from the specification: it recognise
 
 The two containment tests of ``test_msg.py`` drive ``i_link_up`` and tell the message model of the event themselves.
 
-Containment (``test_cont.py``, ``test_cont_events.py``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Containment (``test_cont.py``, ``test_cont_events.py``, ``test_cont_regs.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
 
@@ -517,6 +517,10 @@ The egress stall event has no input at the ports. It comes between ``STALL_TIMEO
      - B's far credits frozen with ``STALL_TIMEOUT`` 4 us after A's writes and reads: ``CONT_STATUS`` polled from A shows the event no earlier than 4 us and no later than 5 us after the last header on TX B, A's reads are answered within the bound, writes and reads from A after the window are dropped and answered with CA, and A's BAR0 reads back
    * - ``test_segments_invalid_after_global_reset_and_flr``
      - out of the global reset from random state the bridge is armed and a write to a never programmed segment is dropped and logged, and after an FLR, re-enumeration and re-arm so are writes to the three segments valid before it
+   * - ``test_cont_regs_reset_values_with_one_link_late``
+     - one side's link held down through the global reset. The other side places BAR0 and sets Memory Space Enable with configuration writes queued at the release and reads the containment block in its first cycles: armed, not contained, the late side's reset bit set, record, ``CONT_HDR``, ``CONT_DROPPED`` and the per-side registers at reset values. The late side reads the same once its link is up, which is not an event, both sides agree, and window traffic then crosses
+   * - ``test_cont_regs_across_link_down_and_reenumeration``
+     - link down of each side in turn with both sides' ``CONT_CTRL``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT`` programmed, writes from the live host while contained and the live side armed. In its first reads after the link returns and after re-enumeration the failed side reads its per-side registers at reset values, and both sides read the record, ``CONT_HDR``, ``CONT_DROPPED`` and ``CONT_STATUS`` unchanged and alike. Writes to read-only bits change nothing, ``CPL_TIMEOUT`` is clamped to 1 to 50,000 and ignores a partial write, a write clears ``CONT_DROPPED``, bit 31 clears the record and ``CONT_HDR`` then reads 0, and an arm write after re-arm changes nothing. ``CONT_STATUS`` bit 1 is not checked, because the specification defines it only for the flush after an event
 
 Design review findings
 ----------------------
