@@ -394,6 +394,7 @@ class ForwardedRead:
         self.answer_started = None  # header cycle of the answer's first completion on TX X
         self.answer_done = None  # header cycle of the answer's last completion on TX X
         self.settle_by = None  # last cycle a piece may still start after a containment event
+        self.built_id = None  # destination's ID before the event that reset it, on pieces built before it
 
     @property
     def key(self):
@@ -874,6 +875,7 @@ class Model:
         self.tags = {"A": {}, "B": {}}  # per TX side, tag -> Piece that holds it
         self.last_timeout = {"A": None, "B": None}  # T of the piece issued last for each source side
         self.ambiguous = []  # completions placed where the specification allows either outcome
+        self.ids_before_event = {}  # per side failed by the latest event, its ID before the event reset it
         self.msg = MessageModel(self)
 
     @staticmethod
@@ -886,6 +888,7 @@ class Model:
         self.cont.reset()
         self.tags = {"A": {}, "B": {}}
         self.last_timeout = {"A": None, "B": None}
+        self.ids_before_event = {}
         self.msg.flush()
 
     # RECEIVE
@@ -1119,6 +1122,7 @@ class Model:
         """Events of the sides in codes in one cycle; the failed sides' functions are reset."""
         self.cont.event(codes, uncertain)
         self.cont.count_dropped(*self.msg.contain(codes))
+        self.ids_before_event = {name: int(self.sides[name].pcie_id) for name in codes}
         for name in codes:
             self.sides[name].function_reset()
         if len(codes) == 1:
@@ -1153,6 +1157,8 @@ class Model:
         """Tag state of a read that was outstanding at an event of the sides in codes."""
         if read.ended in (None, "data"):
             read.ended = "contained"
+        if read.destination in codes and read.built_id is None:
+            read.built_id = self.ids_before_event[read.destination]
         destination_code = codes.get(read.destination)
         free_now = destination_code in (EVENT_LINK_DOWN, EVENT_HOT_RESET)
         for piece in read.pieces:
@@ -1165,13 +1171,16 @@ class Model:
                 self.release(piece)
 
     # TAG TRACKER
-    def piece_request(self, piece, tag):
+    def piece_request(self, piece, tag, built_before_event=False):
         """The memory read that a piece leaves as on TX of its destination, with the tag the bridge chose."""
         read = piece.read
         far = self.sides[read.destination]
         tlp = TnbTlp()
         tlp.fmt_type = TlpType.MEM_READ if piece.address < 1 << 32 else TlpType.MEM_READ_64
-        tlp.requester_id = far.pcie_id
+        if built_before_event and read.built_id is not None:
+            tlp.requester_id = PcieId.from_int(read.built_id)
+        else:
+            tlp.requester_id = far.pcie_id
         tlp.tag = tag
         tlp.tc = read.tc
         tlp.attr = TlpAttr(read.piece_attr)
@@ -1184,13 +1193,13 @@ class Model:
     def tag_limit(self, name):
         return PROXY_TAGS if self.sides[name].extended_tags else SHORT_TAGS
 
-    def issue(self, piece, tag, cycle):
-        """A piece left TX of its destination under tag; returns the piece that held the tag before, if any."""
+    def issue(self, piece, tag, cycle, requester_id):
+        """A piece left TX of its destination under tag and requester_id; returns the tag's previous holder."""
         name = piece.read.destination
         holder = self.tags[name].get(tag)
         self.tags[name][tag] = piece
         piece.tag = tag
-        piece.requester_id = int(self.sides[name].pcie_id)
+        piece.requester_id = int(requester_id)
         piece.issue_cycle = cycle
         piece.timeout = self.timeout_value(piece.read.source)
         piece.state = "orphan" if piece.read.ended else "issued"
@@ -1239,8 +1248,9 @@ class Model:
         piece = self.tags[side.name].get(item.completion_tag)
         if piece is None:
             return None
-        # a tag held across a function reset answers to the ID its piece was sent with
-        wanted = piece.requester_id if getattr(piece, "event_held", False) else int(side.pcie_id)
+        # A piece of an ended read may have left before a function reset changed the side's ID, so its
+        # completion is matched by the ID the piece was sent with.
+        wanted = piece.requester_id if piece.event_held or piece.read.ended else int(side.pcie_id)
         if item.completion_requester_id != wanted:
             return None
         self.settle_timeout(piece.read)

@@ -182,10 +182,13 @@ class Scoreboard:
 
         piece = queue.popleft()
         read = piece.read
-        if read.settle_by is not None and not self.may_start(name, cycle, read.settle_by):
-            self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, and not as "
-                       f"the one TLP that may follow on TX {name} after cycle {read.settle_by}")
-        expected = self.model.piece_request(piece, tlp.tag)
+        built_before_event = False
+        if read.settle_by is not None:
+            built_before_event = self.may_start(name, cycle, read.settle_by)
+            if not built_before_event:
+                self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, and not as "
+                           f"the one TLP that may follow on TX {name} after cycle {read.settle_by}")
+        expected = self.model.piece_request(piece, tlp.tag, built_before_event)
         if expected != tlp:
             self.error(f"TX {name} cycle {cycle}: {piece.summary()} differs: {tlp_diff(expected, tlp)}")
         limit = self.model.tag_limit(name)
@@ -195,7 +198,7 @@ class Scoreboard:
             self.error(f"TX {name} cycle {cycle}: {piece.summary()} passed a posted write received before "
                        f"the read ({self.posted_seen[name]} of {read.after_writes} earlier writes seen)")
 
-        holder = self.model.issue(piece, tlp.tag, cycle)
+        holder = self.model.issue(piece, tlp.tag, cycle, expected.requester_id)
         if holder is not None:
             self.check_reuse(name, holder, piece, cycle)
         self.matched["piece"] += 1
