@@ -975,6 +975,48 @@ module tnb_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skip_r |-> !take_header && !take_first && !take_body && !s0_valid_r);
 
+  a_skip_ends_at_tlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_skip && i_rx_tlast && !flush |=> !skip_r);
+
+  // Length check against a plain count of the payload beats taken since the header, so
+  // that no beat state left from a TLP cut by a function reset can break the next TLP
+  localparam int COUNT_W = 8;
+
+  logic [COUNT_W-1:0] count_taken_r;  // payload beats of the TLP being received
+  logic [COUNT_W-1:0] count_wanted_r;  // payload beats its Length asks for
+  logic count_checked_r;
+  logic [COUNT_W-1:0] count_beat;  // number of the beat taken in this cycle
+  logic count_error;
+
+  assign count_beat = (count_taken_r == '1) ? count_taken_r : count_taken_r + 1'b1;
+  assign count_error = count_checked_r &&
+      (i_rx_tlast ? (count_beat != count_wanted_r) : (count_beat >= count_wanted_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_taken_r <= '0;
+      count_wanted_r <= '0;
+      count_checked_r <= 1'b0;
+    end else if (take_header) begin
+      count_taken_r <= '0;
+      count_wanted_r <= fmt_has_data(header_in_dw0.fmt) ?
+          COUNT_W'(length_beats(header_in_dw0.length)) : '0;
+      count_checked_r <= !header_in_dw0.fmt[2];
+    end else if (take_first || take_body) begin
+      count_taken_r <= count_beat;
+    end
+  end
+
+  a_payload_beat_length_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_first || take_body) |-> beat_error == count_error);
+
+  a_header_beat_length_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_header && i_rx_tlast |=>
+      s0_checked_r == count_checked_r && (s0_beats_r != '0) == (count_wanted_r != '0));
+
   // Containment
   a_contained_header_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
