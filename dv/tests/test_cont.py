@@ -9,7 +9,7 @@ from tb.host import RequestAborted
 from tb.memory import Answer
 from tb.scoreboard import REAL_AFTER_EVENT
 from tb.model import (
-    REG_CNT_UNEXP_CPL, CONT_ALL_ONES, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, ERR_VALID, REG_CNT_MALFORMED, REG_CNT_SEG_DROP,
+    REG_CNT_UNEXP_CPL, REG_CNT_REFUSED, CONT_ALL_ONES, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, ERR_VALID, REG_CNT_MALFORMED, REG_CNT_SEG_DROP,
     REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS, REG_ERR_CAUSE, SEG_SHIFTS,
     STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED,
 )
@@ -272,8 +272,13 @@ async def recover_and_rearm(env, failed, code, what, order):
     env.recover(failed)
     await first_cycle_access(env, failed, [])
     await reenumerate(env, failed)
+    # A far completion longer than the reset Max_Payload_Size can reach RX before the write and is
+    # logged first as malformed, so the write is checked through the refused count, and the log
+    # itself through the model's comparison of every register read
     cause = (await bar0(failed, REG_ERR_CAUSE))[0]
-    assert cause == ERR_VALID | 4, f"{what}: write in the first cycle after the reset logged {cause:#x}, expected cause 4"
+    refused = (await bar0(failed, REG_CNT_REFUSED))[0]
+    assert cause in (ERR_VALID | 4, ERR_VALID | 1), f"{what}: first error after the reset logged {cause:#x}, expected cause 4, or 1 for a far completion over the reset MPS"
+    assert refused >= 1, f"{what}: the write in the first cycle after the reset was not refused (CNT_REFUSED {refused})"
     await check_record(failed, code, failed.name, f"{what}, read by the failed side")
     await check_dropped(env, live, what)
     await clear_errors(failed)
