@@ -78,6 +78,7 @@ module tnb_npt
   logic [   TAG_W-1:0] commit_tag;
   logic [TAGS-1:0][1:0] read_kind;
   logic [    TAGS-1:0] read_orphan;
+  logic [    TAGS-1:0] read_stranded;
   logic                reads_idle;
   logic                emit_idle;
   logic                idle_r;
@@ -129,6 +130,7 @@ module tnb_npt
       .i_far_link          (i_far_link),
       .o_read_kind         (read_kind),
       .o_read_orphan       (read_orphan),
+      .o_read_stranded     (read_stranded),
       .o_reads_idle        (reads_idle),
       .o_cost_release_valid(o_cost_release_valid),
       .o_cost_release      (o_cost_release)
@@ -170,6 +172,7 @@ module tnb_npt
       .o_ans_pop           (o_ans_pop),
       .i_read_kind         (read_kind),
       .i_read_orphan       (read_orphan),
+      .i_read_stranded     (read_stranded),
       .i_event_near        (i_event && i_near_fail),
       .o_commit            (commit),
       .o_commit_tag        (commit_tag),
@@ -229,6 +232,25 @@ module tnb_npt
   a_idle_owes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_idle |-> !o_fcpl_valid && !o_fcpl_pld_valid && !o_desc_valid);
+
+  // An idle emission lets a stranded read go within a few cycles, so none is left to hold
+  // the flush
+  localparam int STRAND_WAIT_MAX = 12;
+
+  logic [3:0] strand_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strand_wait_r <= '0;
+    end else if (emit_idle && (read_stranded != '0) && (read_stranded == $past(read_stranded))) begin
+      strand_wait_r <= strand_wait_r + 1'b1;
+    end else begin
+      strand_wait_r <= '0;
+    end
+  end
+
+  a_stranded_read_let_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strand_wait_r < 4'(STRAND_WAIT_MAX));
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module tnb_npt_emit
     output logic                     o_ans_pop,
     input  logic     [TAGS-1:0][1:0] i_read_kind,
     input  logic     [   TAGS-1:0]   i_read_orphan,
+    input  logic     [   TAGS-1:0]   i_read_stranded,       // orphaned after its take
     input  logic                     i_event_near,          // requester side failed
     output logic                     o_commit,              // answer kind fixed for the read
     output logic     [  TAG_W-1:0]   o_commit_tag,
@@ -747,6 +748,7 @@ module tnb_npt_emit
   logic                  ring_drop;
   logic                  release_r;
   logic                  release_drop_r;
+  logic [     TAG_W-1:0] strand_pick;
   logic                  release_ans_r;
   logic [     TAG_W-1:0] release_tag_r;
 
@@ -759,6 +761,45 @@ module tnb_npt_emit
   // the walk has stopped reading their lines
   assign ring_drop = discard_r && (head_release_r != head_push_r) && data_idle && !tag_done;
   assign release_free = !tag_done && !head_release && !ring_drop;
+
+  // STRANDED READS
+  // A read whose head was released before the requester side failed can still hold later
+  // pieces that the discard stopped the walk from reading, and it has left the ring. Once the
+  // discard is over such a read is let go by a drop release of its head tag, which frees all
+  // of its pinned tags. Its state reaches this stage two cycles after a release, so no pick is
+  // used while a drop from the last three cycles may not be seen yet.
+  logic             strand_pick_valid_r;
+  logic [TAG_W-1:0] strand_pick_r;
+  logic [      1:0] drop_flight_r;
+  logic             strand_flight;
+  logic             strand_drop;
+
+  always_comb begin
+    strand_pick = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (i_read_stranded[t]) begin
+        strand_pick = TAG_W'(t);
+      end
+    end
+  end
+
+  assign strand_flight = (release_r && release_drop_r) || (drop_flight_r != '0);
+  assign strand_drop = strand_pick_valid_r && !strand_flight && release_free && !take_drop
+      && !discard_r && !i_event_near;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strand_pick_valid_r <= 1'b0;
+      drop_flight_r       <= '0;
+    end else begin
+      strand_pick_valid_r <= (i_read_stranded != '0);
+      drop_flight_r       <= {drop_flight_r[0], release_r && release_drop_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    strand_pick_r <= strand_pick;
+  end
 
   always_ff @(posedge i_clk) begin
     if (take_move) begin
@@ -782,7 +823,7 @@ module tnb_npt_emit
       head_start_r   <= discard_r ? head_push_r : head_start_r + HEAD_PTR_W'(answer_start);
       head_release_r <= head_release_r + HEAD_PTR_W'(head_release || ring_drop);
       release_r      <= tag_done || head_release || (ring_drop && !ring_head.answer_only)
-          || take_drop;
+          || take_drop || strand_drop;
     end
   end
 
@@ -797,6 +838,10 @@ module tnb_npt_emit
       release_ans_r  <= ring_head.answer_only;
     end else if (take_drop) begin
       release_tag_r  <= take_desc_r.head_tag;
+      release_drop_r <= 1'b1;
+      release_ans_r  <= 1'b0;
+    end else if (strand_drop) begin
+      release_tag_r  <= strand_pick_r;
       release_drop_r <= 1'b1;
       release_ans_r  <= 1'b0;
     end
@@ -928,9 +973,24 @@ module tnb_npt_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_valid |-> held_r[o_rd_line[LINE_W-1:SLOT_W]]);
 
+  // A stranded read's head tag was released once already, and its drop names it again
+  logic strand_release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strand_release_r <= 1'b0;
+    end else begin
+      strand_release_r <= strand_drop;
+    end
+  end
+
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid && !o_release_ans |-> held_r[o_release_tag]);
+    o_release_valid && !o_release_ans && !strand_release_r |-> held_r[o_release_tag]);
+
+  a_stranded_drop_still_stranded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    strand_drop |-> i_read_stranded[strand_pick_r] && i_read_orphan[strand_pick_r]);
 
   // FIFOs and the output handshake
   a_shown_with_payload :

@@ -37,6 +37,7 @@ module tnb_npt_reads
     output logic      [     TAGS-1:0] o_live_after,          // reads open after this cycle
     output logic      [TAGS-1:0][1:0] o_read_kind,
     output logic      [     TAGS-1:0] o_read_orphan,
+    output logic      [     TAGS-1:0] o_read_stranded,       // orphaned after the emission took it
     output logic                      o_idle,
     output logic                      o_end_error,           // read of i_checked_head ends
     output logic                      o_end_expired,         // read of i_expired_head ends
@@ -336,6 +337,8 @@ module tnb_npt_reads
       o_open_reads[r]     = (read_state_r[r] != READ_FREE);
       o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
       o_read_kind[r]      = read_kind_r[r];
+      o_read_stranded[r]  = read_orphan_r[r] && read_committed_r[r]
+          && (read_state_r[r] == READ_QUEUED);
     end
   end
 

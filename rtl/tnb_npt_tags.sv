@@ -43,6 +43,7 @@ module tnb_npt_tags
     input  logic                          i_far_link,
     output logic       [   TAGS-1:0][1:0] o_read_kind,
     output logic       [        TAGS-1:0] o_read_orphan,
+    output logic       [        TAGS-1:0] o_read_stranded,
     output logic                          o_reads_idle,
     output logic                          o_cost_release_valid,
     output logic       [      COST_W-1:0] o_cost_release
@@ -479,6 +480,7 @@ module tnb_npt_tags
       .o_live_after        (live_after),
       .o_read_kind         (o_read_kind),
       .o_read_orphan       (o_read_orphan),
+      .o_read_stranded     (o_read_stranded),
       .o_idle              (o_reads_idle),
       .o_end_error         (end_a),
       .o_end_expired       (end_b),
