@@ -399,6 +399,8 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - msg X
      - Doorbells, scratchpads, MSI-X table and PBA, markers from egr X, the MSI-X writes toward TX X as a sixth egress source, and ``irq`` from cont.
 
+A read of a failed requester whose answer the emission had already taken can have released its head tag while later pieces still wait to be read. The discard stops the walk, so once it is over the emission frees each such read with one drop release, lowest head tag first, and the tracker reports idle.
+
 The emission's take stage takes an answer-only read only while no descriptor is offered. The descriptors of every read outstanding at an event are pushed one per cycle from the event, so they are answered before any read that the freed answer budget lets in afterwards, which is what keeps the all-ones answers within the bound.
 
 Where the containment build differs from the plan:

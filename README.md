@@ -84,7 +84,6 @@ make -k lint elab mutants test
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
 - `test_cont.test_containment_bound_all_tags_and_budget` fails. A read whose answer the tag tracker had begun to build before an event that fails only the far side (its completions already in the emission FIFO or the egress stage, a few reads at most) is finished with its real data, while the specification wants the synthesized response. The answer kind is fixed when the emission takes the read, and moving that decision to the first completion's start on TX was not done.
-- `test_cont.test_hot_reset_and_flr_each_side_mid_traffic` fails. After a hot reset of side B in mid-traffic the tag tracker of side B's reads never reports idle, so the flush never finishes and the bridge stays contained after both hosts arm. This is a hang of the re-arm handshake.
 - The coverage and formal targets, which CI adds once every unit runs at the top level, are not built yet. `make pnr` has never been run.
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take about an hour of simulation. It runs when named with `TESTCASE`. The timeout at 1, 7 and 10 us runs in every `make test`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
