@@ -52,39 +52,39 @@ module tnb_npt
 );
 
   // FILL, tags to buffer
-  logic              fill_valid;
-  logic [ TAG_W-1:0] fill_tag;
-  logic [       6:0] fill_dw;
-  logic [       6:0] fill_dws;
-  logic              part_written;
-  logic [ TAG_W-1:0] part_written_tag;
+  logic                   fill_valid;
+  logic [ TAG_W-1:0]      fill_tag;
+  logic [       6:0]      fill_dw;
+  logic [       6:0]      fill_dws;
+  logic                   part_written;
+  logic [ TAG_W-1:0]      part_written_tag;
 
   // BUFFER READS, emission to buffer
-  logic              rd_valid;
-  logic [LINE_W-1:0] rd_line;
-  logic              rd_stall;
-  logic [DATA_W-1:0] rd_data;
+  logic                   rd_valid;
+  logic [LINE_W-1:0]      rd_line;
+  logic                   rd_stall;
+  logic [DATA_W-1:0]      rd_data;
 
   // RELEASES, emission to tags
-  logic              release_valid;
-  logic [ TAG_W-1:0] release_tag;
-  logic              release_drop;
-  logic              release_ans;
-  logic              answer_started;
-  logic [ TAG_W-1:0] answer_started_tag;
+  logic                   release_valid;
+  logic [ TAG_W-1:0]      release_tag;
+  logic                   release_drop;
+  logic                   release_ans;
+  logic                   answer_started;
+  logic [ TAG_W-1:0]      answer_started_tag;
 
   // CONTAINMENT, tags to emission
-  logic                commit;
-  logic [   TAG_W-1:0] commit_tag;
-  logic [TAGS-1:0][1:0] read_kind;
-  logic [    TAGS-1:0] read_orphan;
-  logic [    TAGS-1:0] read_stranded;
-  logic                reads_idle;
-  logic                emit_idle;
-  logic                idle_r;
+  logic                   commit;
+  logic [ TAG_W-1:0]      commit_tag;
+  logic [  TAGS-1:0][1:0] read_kind;
+  logic [  TAGS-1:0]      read_orphan;
+  logic [  TAGS-1:0]      read_stranded;
+  logic                   reads_idle;
+  logic                   emit_idle;
+  logic                   idle_r;
 
   // The requester side's link state does not change what happens to its reads
-  logic                unused_link;
+  logic                   unused_link;
 
   assign unused_link = i_near_link;
 
@@ -216,14 +216,12 @@ module tnb_npt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_pop |-> i_ans_valid);
 
   a_event_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_event, i_ans_valid}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_event, i_ans_valid}));
 
   a_fail_with_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event |-> !$isunknown({i_near_fail, i_far_fail, i_near_link, i_far_link})
-      && (i_near_fail || i_far_fail));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> !$isunknown(
+      {i_near_fail, i_far_fail, i_near_link, i_far_link}
+  ) && (i_near_fail || i_far_fail));
 
   a_link_of_failed_side :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -242,7 +240,9 @@ module tnb_npt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strand_wait_r <= '0;
-    end else if (emit_idle && (read_stranded != '0) && (read_stranded == $past(read_stranded))) begin
+    end else if (emit_idle && (read_stranded != '0) && (read_stranded == $past(
+            read_stranded
+        ))) begin
       strand_wait_r <= strand_wait_r + 1'b1;
     end else begin
       strand_wait_r <= '0;

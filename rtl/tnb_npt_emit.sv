@@ -2,45 +2,45 @@
 module tnb_npt_emit
   import tnb_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  cfg_state_t               i_near_cfg,
-    input  logic                     i_all_ones,
-    input  logic                     i_issue_valid,
-    input  npt_issue_t               i_issue,
-    input  logic       [  TAG_W-1:0] i_issue_tag,
-    input  logic                     i_head_valid,
-    input  cpl_desc_t                i_head,
-    output logic                     o_head_pop,
-    input  logic                     i_ans_valid,
-    input  np_desc_t                 i_ans_desc,
-    output logic                     o_ans_pop,
-    input  logic     [TAGS-1:0][1:0] i_read_kind,
-    input  logic     [   TAGS-1:0]   i_read_orphan,
-    input  logic     [   TAGS-1:0]   i_read_stranded,       // orphaned after its take
-    input  logic                     i_event_near,          // requester side failed
-    output logic                     o_commit,              // answer kind fixed for the read
-    output logic     [  TAG_W-1:0]   o_commit_tag,
-    output logic                     o_rd_valid,
-    output logic       [ LINE_W-1:0] o_rd_line,
-    input  logic                     i_rd_stall,
-    input  logic       [ DATA_W-1:0] i_rd_data,             // the cycle after an accepted read
-    output logic                     o_release_valid,
-    output logic       [  TAG_W-1:0] o_release_tag,         // cost of an answer-only read
-    output logic                     o_release_drop,        // orphaned read, no answer
-    output logic                     o_release_ans,
-    output logic                     o_answer_started,
-    output logic       [  TAG_W-1:0] o_answer_started_tag,
-    output logic                     o_fcpl_valid,
-    output tlp_hdr_t                 o_fcpl_hdr,
-    output logic       [BEATS_W-1:0] o_fcpl_beats,
-    output logic       [BEAT_DW-1:0] o_fcpl_last_dw,        // valid DWs of the last payload beat
-    input  logic                     i_fcpl_pop,
-    output logic                     o_fcpl_pld_valid,
-    output logic       [ DATA_W-1:0] o_fcpl_pld_data,
-    input  logic                     i_fcpl_pld_pop,
-    input  logic                     i_fcpl_started,
-    output logic                     o_idle
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_state_t i_near_cfg,
+    input logic i_all_ones,
+    input logic i_issue_valid,
+    input npt_issue_t i_issue,
+    input logic [TAG_W-1:0] i_issue_tag,
+    input logic i_head_valid,
+    input cpl_desc_t i_head,
+    output logic o_head_pop,
+    input logic i_ans_valid,
+    input np_desc_t i_ans_desc,
+    output logic o_ans_pop,
+    input logic [TAGS-1:0][1:0] i_read_kind,
+    input logic [TAGS-1:0] i_read_orphan,
+    input logic [TAGS-1:0] i_read_stranded,  // orphaned after its take
+    input logic i_event_near,  // requester side failed
+    output logic o_commit,  // answer kind fixed for the read
+    output logic [TAG_W-1:0] o_commit_tag,
+    output logic o_rd_valid,
+    output logic [LINE_W-1:0] o_rd_line,
+    input logic i_rd_stall,
+    input logic [DATA_W-1:0] i_rd_data,  // the cycle after an accepted read
+    output logic o_release_valid,
+    output logic [TAG_W-1:0] o_release_tag,  // cost of an answer-only read
+    output logic o_release_drop,  // orphaned read, no answer
+    output logic o_release_ans,
+    output logic o_answer_started,
+    output logic [TAG_W-1:0] o_answer_started_tag,
+    output logic o_fcpl_valid,
+    output tlp_hdr_t o_fcpl_hdr,
+    output logic [BEATS_W-1:0] o_fcpl_beats,
+    output logic [BEAT_DW-1:0] o_fcpl_last_dw,  // valid DWs of the last payload beat
+    input logic i_fcpl_pop,
+    output logic o_fcpl_pld_valid,
+    output logic [DATA_W-1:0] o_fcpl_pld_data,
+    input logic i_fcpl_pld_pop,
+    input logic i_fcpl_started,
+    output logic o_idle
 );
 
   localparam int LANE_W = $clog2(BEAT_DW);
@@ -108,10 +108,10 @@ module tnb_npt_emit
   } seq_cmd_t;
 
   typedef struct packed {
-    logic [2:0][31:0]   hdr;       // DW0 in the low bits
+    logic [2:0][31:0]   hdr;          // DW0 in the low bits
     logic [BEATS_W-1:0] beats;
     logic [BEAT_DW-1:0] last_dw;
-    logic               first;     // first completion of its answer
+    logic               first;        // first completion of its answer
     logic               answer_only;
     logic [TAG_W-1:0]   head_tag;
   } hdr_entry_t;
@@ -263,19 +263,18 @@ module tnb_npt_emit
   assign unused_ans = ^{i_ans_desc.answer_only, i_ans_desc.address[63:12], i_ans_desc.stamp};
 
   always_comb begin
-    ans_dws                 = (i_ans_desc.length == '0) ? 11'd1024 : {1'b0, i_ans_desc.length};
-    ans_end_be              = (i_ans_desc.length == LENGTH_W'(1)) ? i_ans_desc.first_be
-                                                                  : i_ans_desc.last_be;
-    ans_in.requester_id     = i_ans_desc.requester_id;
-    ans_in.tag              = i_ans_desc.tag;
-    ans_in.tc               = i_ans_desc.tc;
-    ans_in.ido              = i_ans_desc.ido;
-    ans_in.ro               = i_ans_desc.ro;
-    ans_in.ns               = i_ans_desc.ns;
-    ans_in.read_addr        = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
-    ans_in.read_bytes       = {ans_dws, 2'b00} - 13'(skip_below(i_ans_desc.first_be[2:0]))
-        - 13'(skip_above(ans_end_be));
-    ans_in.cost             = i_ans_desc.cost;
+    ans_dws = (i_ans_desc.length == '0) ? 11'd1024 : {1'b0, i_ans_desc.length};
+    ans_end_be = (i_ans_desc.length == LENGTH_W'(1)) ? i_ans_desc.first_be : i_ans_desc.last_be;
+    ans_in.requester_id = i_ans_desc.requester_id;
+    ans_in.tag = i_ans_desc.tag;
+    ans_in.tc = i_ans_desc.tc;
+    ans_in.ido = i_ans_desc.ido;
+    ans_in.ro = i_ans_desc.ro;
+    ans_in.ns = i_ans_desc.ns;
+    ans_in.read_addr = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
+    ans_in.read_bytes = {ans_dws, 2'b00} - 13'(skip_below(i_ans_desc.first_be[2:0])) -
+        13'(skip_above(ans_end_be));
+    ans_in.cost = i_ans_desc.cost;
   end
 
   // TAKE
@@ -349,43 +348,43 @@ module tnb_npt_emit
   // READ
   // One answer at a time is split here into completions at multiples of the MPS, one
   // completion per cycle. plan_addr_r is the first byte of the next completion.
-  read_t              read_r;
-  read_t              read_nxt;
-  logic  [ADDR_W-1:0] plan_addr_r;
-  logic               plan_first_r;
-  logic               plan_last;
-  logic               plan_move;
-  logic  [ADDR_W-1:0] plan_next_addr;
-  logic               cpl_take;
+  read_t                read_r;
+  read_t                read_nxt;
+  logic    [ADDR_W-1:0] plan_addr_r;
+  logic                 plan_first_r;
+  logic                 plan_last;
+  logic                 plan_move;
+  logic    [ADDR_W-1:0] plan_next_addr;
+  logic                 cpl_take;
 
-  answer_e     read_kind;
-  logic [11:0] read_base_addr;
-  logic [12:0] read_base_bytes;
+  answer_e              read_kind;
+  logic    [      11:0] read_base_addr;
+  logic    [      12:0] read_base_bytes;
 
   always_comb begin
-    read_kind       = take_ans_r ? ANSWER_SYNTH : take_kind;
-    read_base_addr  = take_ans_r ? take_ans_fields_r.read_addr : context_row.read_addr;
+    read_kind = take_ans_r ? ANSWER_SYNTH : take_kind;
+    read_base_addr = take_ans_r ? take_ans_fields_r.read_addr : context_row.read_addr;
     read_base_bytes = take_ans_r ? take_ans_fields_r.read_bytes : context_row.read_bytes;
 
-    read_nxt                = '0;
-    read_nxt.from_buffer    = (read_kind == ANSWER_DATA);
-    read_nxt.has_data       = read_nxt.from_buffer || take_all_ones_r;
-    read_nxt.ep             = read_nxt.from_buffer && take_desc_r.poisoned;
-    read_nxt.status         = CPL_SC;
-    read_nxt.mps256         = (mps_bytes(i_near_cfg.mps) == 9'd256);
-    read_nxt.completer_id   = i_near_cfg.id;
-    read_nxt.requester_id   = take_ans_r ? take_ans_fields_r.requester_id : context_row.requester_id;
-    read_nxt.tag            = take_ans_r ? take_ans_fields_r.tag : context_row.tag;
-    read_nxt.tc             = take_ans_r ? take_ans_fields_r.tc : context_row.tc;
-    read_nxt.ido            = take_ans_r ? take_ans_fields_r.ido : context_row.ido;
-    read_nxt.ro             = take_ans_r ? take_ans_fields_r.ro : context_row.ro;
-    read_nxt.ns             = take_ans_r ? take_ans_fields_r.ns : context_row.ns;
-    read_nxt.head_tag       = take_desc_r.head_tag;
+    read_nxt = '0;
+    read_nxt.from_buffer = (read_kind == ANSWER_DATA);
+    read_nxt.has_data = read_nxt.from_buffer || take_all_ones_r;
+    read_nxt.ep = read_nxt.from_buffer && take_desc_r.poisoned;
+    read_nxt.status = CPL_SC;
+    read_nxt.mps256 = (mps_bytes(i_near_cfg.mps) == 9'd256);
+    read_nxt.completer_id = i_near_cfg.id;
+    read_nxt.requester_id = take_ans_r ? take_ans_fields_r.requester_id : context_row.requester_id;
+    read_nxt.tag = take_ans_r ? take_ans_fields_r.tag : context_row.tag;
+    read_nxt.tc = take_ans_r ? take_ans_fields_r.tc : context_row.tc;
+    read_nxt.ido = take_ans_r ? take_ans_fields_r.ido : context_row.ido;
+    read_nxt.ro = take_ans_r ? take_ans_fields_r.ro : context_row.ro;
+    read_nxt.ns = take_ans_r ? take_ans_fields_r.ns : context_row.ns;
+    read_nxt.head_tag = take_desc_r.head_tag;
     read_nxt.head_last_line = link_last_line_r[take_desc_r.head_tag];
-    read_nxt.head_next      = link_next_r[take_desc_r.head_tag];
-    read_nxt.end_addr       = ADDR_W'(read_base_addr) + read_base_bytes;
-    read_nxt.last_addr      = ADDR_W'(read_base_addr) + read_base_bytes - 1'b1;
-    read_nxt.answer_only    = take_ans_r;
+    read_nxt.head_next = link_next_r[take_desc_r.head_tag];
+    read_nxt.end_addr = ADDR_W'(read_base_addr) + read_base_bytes;
+    read_nxt.last_addr = ADDR_W'(read_base_addr) + read_base_bytes - 1'b1;
+    read_nxt.answer_only = take_ans_r;
 
     // A synthesized answer is all-ones data or one Completer Abort
     case (read_kind)
@@ -738,19 +737,19 @@ module tnb_npt_emit
   // has started on TX, so that the started report always names a read still held.
   // Answers pass both points in the order they were taken.
   // An answer-only read has a ring entry too, and its release carries its cost.
-  ring_t                 head_ring_r    [HEADS];
-  ring_t                 ring_head;
-  logic [HEAD_PTR_W-1:0] head_push_r;
-  logic [HEAD_PTR_W-1:0] head_done_r;
-  logic [HEAD_PTR_W-1:0] head_start_r;
-  logic [HEAD_PTR_W-1:0] head_release_r;
-  logic                  head_release;
-  logic                  ring_drop;
-  logic                  release_r;
-  logic                  release_drop_r;
-  logic [     TAG_W-1:0] strand_pick;
-  logic                  release_ans_r;
-  logic [     TAG_W-1:0] release_tag_r;
+  ring_t                  head_ring_r    [HEADS];
+  ring_t                  ring_head;
+  logic  [HEAD_PTR_W-1:0] head_push_r;
+  logic  [HEAD_PTR_W-1:0] head_done_r;
+  logic  [HEAD_PTR_W-1:0] head_start_r;
+  logic  [HEAD_PTR_W-1:0] head_release_r;
+  logic                   head_release;
+  logic                   ring_drop;
+  logic                   release_r;
+  logic                   release_drop_r;
+  logic  [     TAG_W-1:0] strand_pick;
+  logic                   release_ans_r;
+  logic  [     TAG_W-1:0] release_tag_r;
 
   assign head_room = (HEAD_PTR_W'(head_push_r - head_release_r) != HEAD_PTR_W'(HEADS));
   assign ring_head = head_ring_r[head_release_r[HEAD_PTR_W-2:0]];
@@ -818,9 +817,9 @@ module tnb_npt_emit
       head_release_r <= '0;
       release_r      <= 1'b0;
     end else begin
-      head_push_r    <= head_push_r + HEAD_PTR_W'(take_move);
-      head_done_r    <= discard_r ? head_push_r : head_done_r + HEAD_PTR_W'(head_done);
-      head_start_r   <= discard_r ? head_push_r : head_start_r + HEAD_PTR_W'(answer_start);
+      head_push_r <= head_push_r + HEAD_PTR_W'(take_move);
+      head_done_r <= discard_r ? head_push_r : head_done_r + HEAD_PTR_W'(head_done);
+      head_start_r <= discard_r ? head_push_r : head_start_r + HEAD_PTR_W'(answer_start);
       head_release_r <= head_release_r + HEAD_PTR_W'(head_release || ring_drop);
       release_r      <= tag_done || head_release || (ring_drop && !ring_head.answer_only)
           || take_drop || strand_drop;
@@ -894,7 +893,7 @@ module tnb_npt_emit
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [OWED_W-1:0] owed_beats_now;
-  logic [TAGS-1:0] held_r;  // issued and not yet released by the emission
+  logic [  TAGS-1:0] held_r;  // issued and not yet released by the emission
   logic [ADDR_W-1:0] next_byte_count_r;  // Byte Count the next completion of the answer must carry
   logic [ADDR_W-1:0] cpl_delivered;
 
@@ -1071,8 +1070,9 @@ module tnb_npt_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pld_drop && i_fcpl_pld_pop));
 
   a_one_release_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({tag_done, head_release, ring_drop, take_drop}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {tag_done, head_release, ring_drop, take_drop}
+  ));
 
   a_fifo_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,40 +8,40 @@ module tnb_npt_emit_data
     localparam int COUNT_W     = 3,                     // lines or beats of a completion
     localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // head of the command FIFO, one command per completion
-    input  logic                   i_cmd_valid,
-    input  logic                   i_cmd_buffer,          // data from the buffer
-    input  logic                   i_cmd_data,            // completion with data
-    input  logic [    COUNT_W-1:0] i_cmd_count,           // lines, or all-ones beats
-    input  logic                   i_cmd_flush,           // extra slot for the last beat
-    input  logic                   i_cmd_start,           // first completion of the read
-    input  logic                   i_cmd_last,            // last completion of the read
-    input  logic [      TAG_W-1:0] i_cmd_head_tag,
-    input  logic [     SLOT_W-1:0] i_cmd_head_last_line,  // last line of the first piece
-    input  logic [      TAG_W-1:0] i_cmd_head_next,       // tag of the second piece
-    input  logic [     SLOT_W-1:0] i_cmd_line,            // first line of the read
-    input  logic [     LANE_W-1:0] i_cmd_shift,           // lane of the read's first DW
-    input  logic                   i_cmd_hold,            // load no further command
-    output logic                   o_cmd_pop,
-    output logic                   o_seq_busy,
-    output logic                   o_idle,                // no completion in the sequencer or stages
+    input logic i_cmd_valid,
+    input logic i_cmd_buffer,  // data from the buffer
+    input logic i_cmd_data,  // completion with data
+    input logic [COUNT_W-1:0] i_cmd_count,  // lines, or all-ones beats
+    input logic i_cmd_flush,  // extra slot for the last beat
+    input logic i_cmd_start,  // first completion of the read
+    input logic i_cmd_last,  // last completion of the read
+    input logic [TAG_W-1:0] i_cmd_head_tag,
+    input logic [SLOT_W-1:0] i_cmd_head_last_line,  // last line of the first piece
+    input logic [TAG_W-1:0] i_cmd_head_next,  // tag of the second piece
+    input logic [SLOT_W-1:0] i_cmd_line,  // first line of the read
+    input logic [LANE_W-1:0] i_cmd_shift,  // lane of the read's first DW
+    input logic i_cmd_hold,  // load no further command
+    output logic o_cmd_pop,
+    output logic o_seq_busy,
+    output logic o_idle,  // no completion in the sequencer or stages
     // links of the piece after the current one
-    output logic [      TAG_W-1:0] o_link_tag,
-    input  logic [      TAG_W-1:0] i_link_next,
-    input  logic [     SLOT_W-1:0] i_link_last_line,
-    output logic                   o_rd_valid,
-    output logic [     LINE_W-1:0] o_rd_line,
-    input  logic                   i_rd_stall,
-    input  logic [     DATA_W-1:0] i_rd_data,
-    output logic                   o_tag_done,            // a later piece's last line is read
-    output logic                   o_head_done,           // the head tag is no longer read
-    output logic [      TAG_W-1:0] o_done_tag,
-    output logic                   o_cpl_done,            // last beat of a completion pushed
-    output logic                   o_pld_valid,
-    output logic [     DATA_W-1:0] o_pld_data,
-    input  logic                   i_pld_pop,
+    output logic [TAG_W-1:0] o_link_tag,
+    input logic [TAG_W-1:0] i_link_next,
+    input logic [SLOT_W-1:0] i_link_last_line,
+    output logic o_rd_valid,
+    output logic [LINE_W-1:0] o_rd_line,
+    input logic i_rd_stall,
+    input logic [DATA_W-1:0] i_rd_data,
+    output logic o_tag_done,  // a later piece's last line is read
+    output logic o_head_done,  // the head tag is no longer read
+    output logic [TAG_W-1:0] o_done_tag,
+    output logic o_cpl_done,  // last beat of a completion pushed
+    output logic o_pld_valid,
+    output logic [DATA_W-1:0] o_pld_data,
+    input logic i_pld_pop,
     output logic [PLD_COUNT_W-1:0] o_pld_count
 );
 

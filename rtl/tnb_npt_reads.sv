@@ -2,54 +2,54 @@
 module tnb_npt_reads
   import tnb_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_open,                // first piece issued
-    input  logic      [    TAG_W-1:0] i_open_tag,
-    input  logic      [   COST_W-1:0] i_open_cost,
-    input  logic                      i_add,                 // later piece issued
-    input  logic      [    TAG_W-1:0] i_add_head,
-    input  logic                      i_issue_last,
-    input  logic                      i_issue_ro,
-    input  logic                      i_written,             // a piece's last part written
-    input  logic      [    TAG_W-1:0] i_written_head,
-    input  logic                      i_checked_data,        // accepted CplD, a cycle on
-    input  logic                      i_checked_error,       // accepted UR or CA
-    input  logic      [    TAG_W-1:0] i_checked_head,
-    input  answer_e                   i_checked_kind,
-    input  logic                      i_checked_poisoned,
-    input  logic      [ARRIVAL_W-1:0] i_checked_stamp,
-    input  logic                      i_expired,             // piece expired a cycle ago
-    input  logic      [    TAG_W-1:0] i_expired_head,
-    input  logic                      i_release,             // tag released a cycle ago
-    input  logic      [    TAG_W-1:0] i_release_head,
-    input  logic                      i_release_drop,        // the read was orphaned, no answer
-    input  logic                      i_ans_release,         // an answer-only read has started
-    input  logic      [   COST_W-1:0] i_ans_cost,
-    input  logic                      i_answer_started,
-    input  logic      [    TAG_W-1:0] i_answer_started_tag,
-    input  logic                      i_commit,              // answer taken by the emission
-    input  logic      [    TAG_W-1:0] i_commit_tag,
-    input  logic                      i_event_near,          // requester side failed
-    input  logic                      i_event_far,           // only the completer side failed
-    output logic                      o_completing,          // read of i_written_head is whole
-    output logic      [     TAGS-1:0] o_synth_heads,         // reads given ANSWER_SYNTH now
-    output logic      [     TAGS-1:0] o_live_after,          // reads open after this cycle
-    output logic      [TAGS-1:0][1:0] o_read_kind,
-    output logic      [     TAGS-1:0] o_read_orphan,
-    output logic      [     TAGS-1:0] o_read_stranded,       // orphaned after the emission took it
-    output logic                      o_idle,
-    output logic                      o_end_error,           // read of i_checked_head ends
-    output logic                      o_end_expired,         // read of i_expired_head ends
-    output logic                      o_release_ok,
-    output logic                      o_release_last,        // frees a data answer's head
-    output logic                      o_release_pinned,      // frees the pinned tags
-    output logic      [     TAGS-1:0] o_open_reads,
-    output logic      [     TAGS-1:0] o_answered_reads,
-    output logic                      o_desc_valid,
-    output cpl_desc_t                 o_desc,
-    output logic                      o_cost_release_valid,  // a read was let go, with its cost
-    output logic      [   COST_W-1:0] o_cost_release
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_open,  // first piece issued
+    input logic [TAG_W-1:0] i_open_tag,
+    input logic [COST_W-1:0] i_open_cost,
+    input logic i_add,  // later piece issued
+    input logic [TAG_W-1:0] i_add_head,
+    input logic i_issue_last,
+    input logic i_issue_ro,
+    input logic i_written,  // a piece's last part written
+    input logic [TAG_W-1:0] i_written_head,
+    input logic i_checked_data,  // accepted CplD, a cycle on
+    input logic i_checked_error,  // accepted UR or CA
+    input logic [TAG_W-1:0] i_checked_head,
+    input answer_e i_checked_kind,
+    input logic i_checked_poisoned,
+    input logic [ARRIVAL_W-1:0] i_checked_stamp,
+    input logic i_expired,  // piece expired a cycle ago
+    input logic [TAG_W-1:0] i_expired_head,
+    input logic i_release,  // tag released a cycle ago
+    input logic [TAG_W-1:0] i_release_head,
+    input logic i_release_drop,  // the read was orphaned, no answer
+    input logic i_ans_release,  // an answer-only read has started
+    input logic [COST_W-1:0] i_ans_cost,
+    input logic i_answer_started,
+    input logic [TAG_W-1:0] i_answer_started_tag,
+    input logic i_commit,  // answer taken by the emission
+    input logic [TAG_W-1:0] i_commit_tag,
+    input logic i_event_near,  // requester side failed
+    input logic i_event_far,  // only the completer side failed
+    output logic o_completing,  // read of i_written_head is whole
+    output logic [TAGS-1:0] o_synth_heads,  // reads given ANSWER_SYNTH now
+    output logic [TAGS-1:0] o_live_after,  // reads open after this cycle
+    output logic [TAGS-1:0][1:0] o_read_kind,
+    output logic [TAGS-1:0] o_read_orphan,
+    output logic [TAGS-1:0] o_read_stranded,  // orphaned after the emission took it
+    output logic o_idle,
+    output logic o_end_error,  // read of i_checked_head ends
+    output logic o_end_expired,  // read of i_expired_head ends
+    output logic o_release_ok,
+    output logic o_release_last,  // frees a data answer's head
+    output logic o_release_pinned,  // frees the pinned tags
+    output logic [TAGS-1:0] o_open_reads,
+    output logic [TAGS-1:0] o_answered_reads,
+    output logic o_desc_valid,
+    output cpl_desc_t o_desc,
+    output logic o_cost_release_valid,  // a read was let go, with its cost
+    output logic [COST_W-1:0] o_cost_release
 );
 
   // STATES AND SIZES
@@ -208,17 +208,17 @@ module tnb_npt_reads
   // expiry, and then the descriptor pick
   always_comb begin
     for (int r = 0; r < TAGS; r++) begin
-      read_state_nxt[r]    = read_state_r[r];
-      read_kind_nxt[r]     = read_kind_r[r];
-      read_open_nxt[r]     = read_open_r[r];
-      read_held_nxt[r]     = read_held_r[r];
-      read_stamp_nxt[r]    = read_stamp_r[r];
-      read_issued_nxt[r]   = read_issued_r[r];
-      read_poisoned_nxt[r] = read_poisoned_r[r];
-      read_ro_nxt[r]       = read_ro_r[r];
-      read_started_nxt[r]  = read_started_r[r];
+      read_state_nxt[r]     = read_state_r[r];
+      read_kind_nxt[r]      = read_kind_r[r];
+      read_open_nxt[r]      = read_open_r[r];
+      read_held_nxt[r]      = read_held_r[r];
+      read_stamp_nxt[r]     = read_stamp_r[r];
+      read_issued_nxt[r]    = read_issued_r[r];
+      read_poisoned_nxt[r]  = read_poisoned_r[r];
+      read_ro_nxt[r]        = read_ro_r[r];
+      read_started_nxt[r]   = read_started_r[r];
       read_committed_nxt[r] = read_committed_r[r];
-      read_orphan_nxt[r]   = read_orphan_r[r];
+      read_orphan_nxt[r]    = read_orphan_r[r];
 
       if (i_written && (i_written_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
         read_open_nxt[r] = read_open_r[r] - 1'b1;
@@ -229,17 +229,17 @@ module tnb_npt_reads
       end
 
       if (i_open && (i_open_tag == TAG_W'(r))) begin
-        read_state_nxt[r]    = READ_WAIT;
-        read_kind_nxt[r]     = ANSWER_DATA;
-        read_open_nxt[r]     = PIECES_ONE;
-        read_held_nxt[r]     = PIECES_ONE;
-        read_issued_nxt[r]   = i_issue_last;
-        read_stamp_nxt[r]    = '0;
-        read_poisoned_nxt[r] = 1'b0;
-        read_ro_nxt[r]       = i_issue_ro;
-        read_started_nxt[r]  = 1'b0;
+        read_state_nxt[r]     = READ_WAIT;
+        read_kind_nxt[r]      = ANSWER_DATA;
+        read_open_nxt[r]      = PIECES_ONE;
+        read_held_nxt[r]      = PIECES_ONE;
+        read_issued_nxt[r]    = i_issue_last;
+        read_stamp_nxt[r]     = '0;
+        read_poisoned_nxt[r]  = 1'b0;
+        read_ro_nxt[r]        = i_issue_ro;
+        read_started_nxt[r]   = 1'b0;
         read_committed_nxt[r] = 1'b0;
-        read_orphan_nxt[r]   = 1'b0;
+        read_orphan_nxt[r]    = 1'b0;
       end else if (i_add && (i_add_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
         read_open_nxt[r]   = read_open_nxt[r] + 1'b1;
         read_held_nxt[r]   = read_held_r[r] + 1'b1;
@@ -334,9 +334,9 @@ module tnb_npt_reads
 
   always_comb begin
     for (int r = 0; r < TAGS; r++) begin
-      o_open_reads[r]     = (read_state_r[r] != READ_FREE);
+      o_open_reads[r] = (read_state_r[r] != READ_FREE);
       o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
-      o_read_kind[r]      = read_kind_r[r];
+      o_read_kind[r] = read_kind_r[r];
       o_read_stranded[r]  = read_orphan_r[r] && read_committed_r[r]
           && (read_state_r[r] == READ_QUEUED);
     end
@@ -428,16 +428,16 @@ module tnb_npt_reads
   end
 
   a_synth_given :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) |-> (synth_heads_r & ~synth_kind) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (synth_heads_r & ~synth_kind) == '0);
 
   a_committed_kind_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_committed_r != '0 |-> (o_synth_heads & read_committed_r) == '0);
 
   a_no_cost_after_near_failure :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event_near |=> !o_cost_release_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_near |=> !o_cost_release_valid);
 
   a_data_release_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

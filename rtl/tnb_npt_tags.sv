@@ -2,51 +2,51 @@
 module tnb_npt_tags
   import tnb_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  cfg_state_t                    i_far_cfg,
-    input  logic       [TIMEOUT_US_W-1:0] i_timeout_us,
-    output logic                          o_tag_ready,
-    output logic       [       TAG_W-1:0] o_tag,
-    input  logic                          i_issue_valid,
-    input  npt_issue_t                    i_issue,
-    input  logic                          i_np_started,
-    input  logic       [       TAG_W-1:0] i_np_started_tag,
-    output logic                          o_np_abandon,
-    input  logic                          i_cpl_valid,
-    input  tlp_hdr_t                      i_cpl_hdr,
-    input  logic       [   ARRIVAL_W-1:0] i_cpl_stamp,
-    input  logic                          i_cpl_beat_valid,
-    input  logic                          i_cpl_beat_last,
-    input  logic                          i_cpl_abort,
-    output logic                          o_fill_valid,
-    output logic       [       TAG_W-1:0] o_fill_tag,
-    output logic       [             6:0] o_fill_dw,             // address bits 8:2 of the first DW
-    output logic       [             6:0] o_fill_dws,            // DWs of the part, 1..64
-    input  logic                          i_part_written,
-    input  logic       [       TAG_W-1:0] i_part_written_tag,
-    output logic                          o_unexp_valid,
-    output tlp_hdr_t                      o_unexp_hdr,
-    output logic                          o_desc_valid,
-    output cpl_desc_t                     o_desc,
-    input  logic                          i_release_valid,
-    input  logic       [       TAG_W-1:0] i_release_tag,         // cost of an answer-only read
-    input  logic                          i_release_drop,
-    input  logic                          i_release_ans,
-    input  logic                          i_answer_started,
-    input  logic       [       TAG_W-1:0] i_answer_started_tag,
-    input  logic                          i_commit,
-    input  logic       [       TAG_W-1:0] i_commit_tag,
-    input  logic                          i_event,
-    input  logic                          i_near_fail,
-    input  logic                          i_far_fail,
-    input  logic                          i_far_link,
-    output logic       [   TAGS-1:0][1:0] o_read_kind,
-    output logic       [        TAGS-1:0] o_read_orphan,
-    output logic       [        TAGS-1:0] o_read_stranded,
-    output logic                          o_reads_idle,
-    output logic                          o_cost_release_valid,
-    output logic       [      COST_W-1:0] o_cost_release
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_state_t i_far_cfg,
+    input logic [TIMEOUT_US_W-1:0] i_timeout_us,
+    output logic o_tag_ready,
+    output logic [TAG_W-1:0] o_tag,
+    input logic i_issue_valid,
+    input npt_issue_t i_issue,
+    input logic i_np_started,
+    input logic [TAG_W-1:0] i_np_started_tag,
+    output logic o_np_abandon,
+    input logic i_cpl_valid,
+    input tlp_hdr_t i_cpl_hdr,
+    input logic [ARRIVAL_W-1:0] i_cpl_stamp,
+    input logic i_cpl_beat_valid,
+    input logic i_cpl_beat_last,
+    input logic i_cpl_abort,
+    output logic o_fill_valid,
+    output logic [TAG_W-1:0] o_fill_tag,
+    output logic [6:0] o_fill_dw,  // address bits 8:2 of the first DW
+    output logic [6:0] o_fill_dws,  // DWs of the part, 1..64
+    input logic i_part_written,
+    input logic [TAG_W-1:0] i_part_written_tag,
+    output logic o_unexp_valid,
+    output tlp_hdr_t o_unexp_hdr,
+    output logic o_desc_valid,
+    output cpl_desc_t o_desc,
+    input logic i_release_valid,
+    input logic [TAG_W-1:0] i_release_tag,  // cost of an answer-only read
+    input logic i_release_drop,
+    input logic i_release_ans,
+    input logic i_answer_started,
+    input logic [TAG_W-1:0] i_answer_started_tag,
+    input logic i_commit,
+    input logic [TAG_W-1:0] i_commit_tag,
+    input logic i_event,
+    input logic i_near_fail,
+    input logic i_far_fail,
+    input logic i_far_link,
+    output logic [TAGS-1:0][1:0] o_read_kind,
+    output logic [TAGS-1:0] o_read_orphan,
+    output logic [TAGS-1:0] o_read_stranded,
+    output logic o_reads_idle,
+    output logic o_cost_release_valid,
+    output logic [COST_W-1:0] o_cost_release
 );
 
   // STATES AND SIZES
@@ -781,8 +781,9 @@ module tnb_npt_tags
       o_tag_ready && !i_far_cfg.ext_tag |-> o_tag < TAG_W'(SHORT_TAGS));
 
   a_abandon_partly_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_np_abandon |-> $past(issuing_r || (i_issue_valid && i_issue.first)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_abandon |-> $past(
+      issuing_r || (i_issue_valid && i_issue.first)
+  ));
 
   a_started_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,12 +74,12 @@ package tnb_pkg;
   localparam int STALL_US_W = 16;
 
   typedef enum logic [2:0] {
-    EVENT_NONE       = 3'd0,
-    EVENT_LINK_DOWN  = 3'd1,
-    EVENT_HOT_RESET  = 3'd2,
-    EVENT_FLR        = 3'd3,
-    EVENT_INIT_FLR   = 3'd4,
-    EVENT_STALL      = 3'd5
+    EVENT_NONE      = 3'd0,
+    EVENT_LINK_DOWN = 3'd1,
+    EVENT_HOT_RESET = 3'd2,
+    EVENT_FLR       = 3'd3,
+    EVENT_INIT_FLR  = 3'd4,
+    EVENT_STALL     = 3'd5
   } event_e;
 
   // MESSAGES

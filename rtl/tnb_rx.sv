@@ -6,63 +6,63 @@ module tnb_rx
     parameter int SEG_SHIFT_W0 = 20,
     parameter int SEG_SHIFT_W1 = 36
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_func_reset,          // own side in function reset
-    input  logic                        i_link_reset,          // own link down or in hot reset
-    input  logic                        i_contained,
-    input  logic                        i_epoch,               // containment epoch advances
-    input  logic       [    DATA_W-1:0] i_rx_tdata,
-    input  logic       [    KEEP_W-1:0] i_rx_tkeep,
-    input  logic                        i_rx_tlast,
-    input  logic                        i_rx_tvalid,
-    output logic                        o_rx_tready,
-    output logic                        o_np_grant,
-    input  cfg_state_t                  i_cfg_state,           // own side
-    input  logic                        i_all_ones,            // own side's CONT_CTRL.ALL_ONES
-    input  logic                        i_far_master_enable,   // Bus Master Enable of the far side
-    output logic                        o_lookup_valid,
-    output logic                        o_lookup_window,
-    output logic       [ SEG_IDX_W-1:0] o_lookup_index,
-    output logic       [          15:0] o_lookup_rid,
-    output logic                        o_table_valid,
-    output logic                        o_table_write,
-    output logic       [ BAR0_DW_W-1:0] o_table_dw,
-    output logic       [           1:0] o_table_dw_en,
-    output logic       [          63:0] o_table_data,
-    input  logic                        i_seg_valid,
-    input  logic       [SEG_BASE_W-1:0] i_seg_base,
-    input  logic                        i_rid_ok,
-    input  logic       [           1:0] i_table_hit,
-    input  logic       [          63:0] i_table_rdata,
-    output logic                        o_p_hdr_valid,
-    output p_desc_t                     o_p_hdr,
-    output logic                        o_p_drop,              // counted write dropped after S3
-    output logic                        o_pld_valid,
-    output logic       [    DATA_W-1:0] o_pld_data,
-    output logic                        o_pld_commit,
-    output logic                        o_pld_abort,
-    input  logic       [           5:0] i_p_hdr_free,
-    input  logic       [           7:0] i_pld_free,
-    output logic                        o_np_valid,
-    output np_desc_t                    o_np_desc,
-    input  logic                        i_np_release,
-    input  logic                        i_cost_release_valid,  // the tag tracker let go of a read
-    input  logic       [    COST_W-1:0] i_cost_release,
-    output logic                        o_cpl_valid,
-    output tlp_hdr_t                    o_cpl_hdr,
-    output logic       [ ARRIVAL_W-1:0] o_cpl_stamp,
-    output logic                        o_cpl_beat_valid,
-    output logic       [    DATA_W-1:0] o_cpl_beat_data,
-    output logic                        o_cpl_beat_last,
-    output logic                        o_cpl_abort,
-    output logic                        o_loc_valid,
-    output loc_req_t                    o_loc_req,
-    input  logic                        i_loc_release,
-    output logic                        o_drop,                // posted write dropped by containment
-    output logic                        o_cont_hdr_valid,      // TLP handled at ingress by containment
-    output tlp_hdr_t                    o_cont_hdr,
-    output logic                        o_idle                 // no blocked TLP, no discard
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_func_reset,  // own side in function reset
+    input logic i_link_reset,  // own link down or in hot reset
+    input logic i_contained,
+    input logic i_epoch,  // containment epoch advances
+    input logic [DATA_W-1:0] i_rx_tdata,
+    input logic [KEEP_W-1:0] i_rx_tkeep,
+    input logic i_rx_tlast,
+    input logic i_rx_tvalid,
+    output logic o_rx_tready,
+    output logic o_np_grant,
+    input cfg_state_t i_cfg_state,  // own side
+    input logic i_all_ones,  // own side's CONT_CTRL.ALL_ONES
+    input logic i_far_master_enable,  // Bus Master Enable of the far side
+    output logic o_lookup_valid,
+    output logic o_lookup_window,
+    output logic [SEG_IDX_W-1:0] o_lookup_index,
+    output logic [15:0] o_lookup_rid,
+    output logic o_table_valid,
+    output logic o_table_write,
+    output logic [BAR0_DW_W-1:0] o_table_dw,
+    output logic [1:0] o_table_dw_en,
+    output logic [63:0] o_table_data,
+    input logic i_seg_valid,
+    input logic [SEG_BASE_W-1:0] i_seg_base,
+    input logic i_rid_ok,
+    input logic [1:0] i_table_hit,
+    input logic [63:0] i_table_rdata,
+    output logic o_p_hdr_valid,
+    output p_desc_t o_p_hdr,
+    output logic o_p_drop,  // counted write dropped after S3
+    output logic o_pld_valid,
+    output logic [DATA_W-1:0] o_pld_data,
+    output logic o_pld_commit,
+    output logic o_pld_abort,
+    input logic [5:0] i_p_hdr_free,
+    input logic [7:0] i_pld_free,
+    output logic o_np_valid,
+    output np_desc_t o_np_desc,
+    input logic i_np_release,
+    input logic i_cost_release_valid,  // the tag tracker let go of a read
+    input logic [COST_W-1:0] i_cost_release,
+    output logic o_cpl_valid,
+    output tlp_hdr_t o_cpl_hdr,
+    output logic [ARRIVAL_W-1:0] o_cpl_stamp,
+    output logic o_cpl_beat_valid,
+    output logic [DATA_W-1:0] o_cpl_beat_data,
+    output logic o_cpl_beat_last,
+    output logic o_cpl_abort,
+    output logic o_loc_valid,
+    output loc_req_t o_loc_req,
+    input logic i_loc_release,
+    output logic o_drop,  // posted write dropped by containment
+    output logic o_cont_hdr_valid,  // TLP handled at ingress by containment
+    output tlp_hdr_t o_cont_hdr,
+    output logic o_idle  // no blocked TLP, no discard
 );
 
   localparam int DELAY = 3;  // payload register stages, header beat S0 to S3
@@ -295,10 +295,10 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s0_valid_r <= 1'b0;
+      s0_valid_r   <= 1'b0;
       s0_blocked_r <= 1'b0;
     end else begin
-      s0_valid_r <= s0_valid_nxt;
+      s0_valid_r   <= s0_valid_nxt;
       s0_blocked_r <= s0_blocked_nxt;
     end
   end
@@ -333,10 +333,10 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
+      s1_valid_r   <= 1'b0;
       s1_blocked_r <= 1'b0;
     end else begin
-      s1_valid_r <= s0_advance;
+      s1_valid_r   <= s0_advance;
       s1_blocked_r <= s0_blocked_r || i_epoch;
     end
   end
@@ -390,10 +390,10 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
+      s2_valid_r   <= 1'b0;
       s2_blocked_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r && !flush;
+      s2_valid_r   <= s1_valid_r && !flush;
       s2_blocked_r <= s1_blocked_r || i_epoch;
     end
   end
@@ -456,10 +456,10 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
+      s3_valid_r   <= 1'b0;
       s3_blocked_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r && !flush;
+      s3_valid_r   <= s2_valid_r && !flush;
       s3_blocked_r <= s2_blocked_r || i_epoch;
     end
   end
@@ -617,8 +617,7 @@ module tnb_rx
   // is dropped so that its number retires, and its beats are rolled back.
   assign s4_dw0 = s4_hdr_r[0];
   assign s4_dw1 = s4_hdr_r[1];
-  assign s4_out = s4_valid_r && !flush &&
-      (s4_done_r || (pipe_body_out && pipe_last_r[DELAY-1]));
+  assign s4_out = s4_valid_r && !flush && (s4_done_r || (pipe_body_out && pipe_last_r[DELAY-1]));
   assign s4_error = s4_error_r || (pipe_body_out && pipe_error_r[DELAY-1]);
   assign s4_blocked_now = s4_blocked_r || i_epoch;
   assign s4_counted = s4_forward_r || s4_marker_r;
@@ -968,8 +967,13 @@ module tnb_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_reset |=> !skip_r);
 
   a_skip_only_after_func_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $rose(skip_r) |-> $past(i_func_reset) && !$past(i_link_reset));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      skip_r
+  ) |-> $past(
+      i_func_reset
+  ) && !$past(
+      i_link_reset
+  ));
 
   a_skip_takes_no_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -995,13 +999,16 @@ module tnb_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_taken_r <= '0;
-      count_wanted_r <= '0;
+      count_taken_r   <= '0;
+      count_wanted_r  <= '0;
       count_checked_r <= 1'b0;
     end else if (take_header) begin
       count_taken_r <= '0;
-      count_wanted_r <= fmt_has_data(header_in_dw0.fmt) ?
-          COUNT_W'(length_beats(header_in_dw0.length)) : '0;
+      count_wanted_r <= fmt_has_data(
+          header_in_dw0.fmt
+      ) ? COUNT_W'(length_beats(
+          header_in_dw0.length
+      )) : '0;
       count_checked_r <= !header_in_dw0.fmt[2];
     end else if (take_first || take_body) begin
       count_taken_r <= count_beat;

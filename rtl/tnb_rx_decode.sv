@@ -132,8 +132,7 @@ module tnb_rx_decode
   // A BAR0 write that cfg would apply becomes a marker when any of its DWs is PEER_DB_SET
   // or a PEER_SPAD register, whatever its byte enables.
   function automatic logic is_peer_dw(input logic [BAR0_DW_W-1:0] dw);
-    return (dw == BAR0_PEER_DB_DW) ||
-        (dw[BAR0_DW_W-1:4] == BAR0_PEER_SPAD_DW[BAR0_DW_W-1:4]);
+    return (dw == BAR0_PEER_DB_DW) || (dw[BAR0_DW_W-1:4] == BAR0_PEER_SPAD_DW[BAR0_DW_W-1:4]);
   endfunction
 
   logic [BAR0_DW_W-1:0] first_dw;
@@ -142,8 +141,11 @@ module tnb_rx_decode
 
   assign first_dw = i_address[BAR0_SHIFT-1:2];
   assign second_dw = first_dw + 1'b1;
-  assign peer_hit = (o_dw_valid[0] && is_peer_dw(first_dw)) ||
-      (o_dw_valid[1] && is_peer_dw(second_dw));
+  assign peer_hit = (o_dw_valid[0] && is_peer_dw(
+      first_dw
+  )) || (o_dw_valid[1] && is_peer_dw(
+      second_dw
+  ));
 
   // ROUTE
   always_comb begin

@@ -103,8 +103,7 @@ module tnb_rx_payload
   assign o_pld_valid = (write_first && !i_last) || write_body || held_write;
   assign o_pld_data = held_r ? held_data_r : i_data;
   assign o_pld_commit = o_pld_valid && (held_r || i_last);
-  assign o_pld_abort = write_active_r &&
-      (i_flush || (i_body && (i_error || (i_last && i_drop))));
+  assign o_pld_abort = write_active_r && (i_flush || (i_body && (i_error || (i_last && i_drop))));
 
   // TAG TRACKER
   // A completion whose header went to the tag tracker and whose beats a function reset
@@ -166,8 +165,7 @@ module tnb_rx_payload
     if (!i_rst_n) begin
       cpl_open_r <= 1'b0;
     end else begin
-      cpl_open_r <= (cpl_open_r || (o_cpl_valid && i_has_pld)) && !o_cpl_beat_last &&
-          !o_cpl_abort;
+      cpl_open_r <= (cpl_open_r || (o_cpl_valid && i_has_pld)) && !o_cpl_beat_last && !o_cpl_abort;
     end
   end
 
