@@ -137,7 +137,7 @@ cfg to other units
 Egress
 ------
 
-The egress of side Y has five sources: posted writes (with their split), read pieces, local completions, forwarded completions and error messages. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is on the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128.
+The egress of side Y has six sources: posted writes (with their split and the peer-write markers), read pieces, local completions, forwarded completions, error messages and MSI-X writes. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is on the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128. A marker at the head of the posted stage is handed to ``tnb_msg`` Y once the TLP before it has been chosen, and never reaches TX. The TX beat registers sit in ``tnb_egr_tx`` and the stall timer in ``tnb_egr_stall``.
 
 Storage
 -------
