@@ -1,7 +1,7 @@
 Trinidad-NTB design notes
 =========================
 
-The bridge is symmetric. For each side X there is one receive pipeline (``tnb_rx`` with its table unit ``tnb_xlat``), one configuration and register unit (``tnb_cfg``) and one egress (``tnb_egr``). For each direction XY there is one ordering unit (``tnb_ord``). Every unit runs on the one clock and the one synchronous reset.
+The bridge is symmetric. For each side X there is one receive pipeline (``tnb_rx`` with its table unit ``tnb_xlat``), one configuration and register unit (``tnb_cfg``), one message unit (``tnb_msg``) and one egress (``tnb_egr``). For each direction XY there is one ordering unit (``tnb_ord``) and one tag tracker (``tnb_npt``). One containment unit (``tnb_cont``) serves both sides. Every unit runs on the one clock and the one synchronous reset.
 
 .. code-block:: text
 
