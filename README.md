@@ -11,11 +11,11 @@ Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on eac
              |      |  completions for B's reads ^     tags, buffer |    |
              |      +----------------------------+      answers     v    |
              |   tnb_cfg A  ----local completions, messages--> tnb_egr A | ---> TX A
-             |       |                                   ^               |
-             |   tnb_msg A  --MSI-X writes----------------+  markers from|
-             |                                       the P queue of egr A|
-             |   tnb_cont: link state of both sides, function resets,     |
-             |             flush and re-arm of every unit, event record   |
+             |       |                                          ^        |
+             |   tnb_msg A <--markers, MSI-X writes--------------+        |
+             |                                                           |
+             |   tnb_cont: link state of both sides, function resets,    |
+             |             flush and re-arm of every unit, event record  |
              +-----------------------------------------------------------+
    (side B is the mirror image: rx B, xlat B, ord BA, npt BA and AB, egr A, cfg B, msg B)
 ```
