@@ -1,7 +1,7 @@
 Trinidad-NTB synthesis and timing
 =================================
 
-We synthesize ``tnb_top`` at full size for ASAP7 with the stock OpenROAD flow and time it at the slow corner before any placement. The aim at this stage is to find long paths early, unit by unit, while the RTL can still change cheaply. The posted and read paths are in ``tnb_top`` now, so containment and messages are not in these figures.
+We synthesize ``tnb_top`` at full size for ASAP7 with the stock OpenROAD flow and time it at the slow corner before any placement. The aim at this stage is to find long paths early, unit by unit, while the RTL can still change cheaply. Every unit is in ``tnb_top`` now, containment and messages included.
 
 Flow
 ----
@@ -51,7 +51,7 @@ The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every port other than th
 Results
 -------
 
-All figures in this section were measured by ``make synth`` on the design with the read path and before the all-ones answer budget was added to ``tnb_rx_grant`` and ``tnb_npt_reads``. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
+All figures in this section were measured by ``make synth`` on the design with containment and messages, before the last containment fixes in ``tnb_rx`` and ``tnb_npt`` (containment decided before the window checks, the ID check of orphaned pieces, the answer order of the emission and the release of reads stranded by a requester reset). Those fixes add little logic, and the design was not synthesized again after them. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. An earlier run, on the design with the read path only, gave 519,472 cells and 318.3 ps.
 
 .. list-table::
    :header-rows: 1
@@ -59,21 +59,21 @@ All figures in this section were measured by ``make synth`` on the design with t
    * - figure
      - value
    * - cells, macros included
-     - 519,472
+     - 632,249
    * - macros
      - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 120,112.1 µm², of which 51,735.4 µm² are macros
+     - 134,425.6 µm², of which 51,735.4 µm² are macros
    * - registers
-     - 78,602 flops
+     - 91,617 flops in the units, and 118 without a name
    * - worst setup slack
-     - 318.3 ps
+     - 94.1 ps
    * - failing endpoints
      - 0
    * - synthesis run time
-     - 3,153 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
+     - 6,698 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
    * - timing run time
-     - 146 s
+     - 218 s
 
 No path fails, so no RTL change was needed for timing. The worst path of each unit is listed below, with the start and end from the report.
 
@@ -84,78 +84,90 @@ No path fails, so no RTL change was needed for timing. The worst path of each un
      - slack (ps)
      - cells
      - start and end
-   * - ``u_npt_ba``
-     - 318.3
-     - 24
-     - ``i_a_tx_tready`` to ``u_tags.tag_state_r[220]``
    * - ``u_npt_ab``
-     - 368.5
-     - 21
-     - ``i_b_tx_tready`` to ``u_tags.expired_valid_r``
-   * - ``u_ord_ab``
-     - 433.4
-     - 21
-     - ``i_b_tx_tready`` to ``o_p_hdr_free[0]``
-   * - ``u_egr_a``
-     - 461.4
-     - 20
-     - ``i_a_tx_tready`` to ``u_credit.data_sum_r[47]``
+     - 94.1
+     - 29
+     - ``i_b_link_up`` to ``u_tags.due_slot_r[16]``
+   * - ``u_npt_ba``
+     - 133.7
+     - 28
+     - ``i_a_link_up`` to ``u_tags.due_slot_r[347]``
    * - ``u_ord_ba``
-     - 480.1
+     - 281.9
+     - 26
+     - ``i_a_link_up`` to ``o_p_hdr_free[0]``
+   * - ``u_cont``
+     - 290.6
      - 24
-     - an unnamed register to ``o_p_hdr_free[0]``
-   * - ``u_egr_b``
-     - 497.6
-     - 22
-     - an unnamed register to ``u_credit.data_left_r[12]``
-   * - ``u_cfg_b``
-     - 515.3
-     - 20
-     - ``u_rx_b.pipe_valid_r[2]`` to ``u_regs.counter_r[3][0]``
-   * - ``u_cfg_a``
-     - 521.2
-     - 21
-     - ``u_rx_a.pipe_valid_r[2]`` to ``u_regs.counter_r[3][10]``
-   * - ``u_xlat_b``
-     - 679.2
+     - ``i_b_hot_reset`` to ``o_dropped[19]``
+   * - ``u_egr_a``
+     - 305.4
      - 23
-     - ``u_rx_b.s2_dw0[31]`` to ``flop_rdata_r[32]``
-   * - ``u_xlat_a``
-     - 751.2
+     - ``i_a_link_up`` to ``u_credit.data_sum_r[15]``
+   * - ``u_egr_b``
+     - 310.0
      - 22
-     - ``u_rx_a.s2_dw0[31]`` to ``flop_rdata_r[0]``
+     - ``i_b_link_up`` to ``u_credit.hdr_cons_r[11]``
+   * - ``u_ord_ab``
+     - 311.0
+     - 24
+     - ``i_b_hot_reset`` to ``o_p_hdr_free[2]``
+   * - ``u_cfg_a``
+     - 322.9
+     - 24
+     - ``u_rx_a.s4_op_r[0]`` to ``u_regs.counter_r[2][18]``
+   * - ``u_cfg_b``
+     - 342.6
+     - 24
+     - ``u_rx_b.s4_op_r[1]`` to ``u_regs.counter_r[0][18]``
+   * - ``u_xlat_a``
+     - 566.1
+     - 26
+     - ``u_rx_a.s2_dw0[31]`` to ``flop_rdata_r[32]``
+   * - ``u_msg_a``
+     - 643.8
+     - 25
+     - ``out_r[27]`` to ``sel_r[31]``
    * - ``u_rx_b``
-     - 781.7
-     - 20
-     - ``s1_dw0[31]`` to ``s2_op_r[0]``
+     - 671.7
+     - 24
+     - ``s1_dw0[29]`` to ``s2_abort_r``
    * - ``u_rx_a``
-     - 815.4
-     - 19
-     - ``s1_dw0[31]`` to ``s2_op_r[0]``
-   * - top-level registers
-     - 1,035.8
-     - 16
-     - ``u_npt_ab.u_emit.u_data.seq_slot_r[0]`` to an unnamed register
+     - 677.1
+     - 23
+     - ``s1_dw0[31]`` to ``s2_bar0_r``
+   * - ``u_xlat_b``
+     - 689.5
+     - 24
+     - ``u_rx_b.s2_dw0[31]`` to ``flop_rdata_r[32]``
+   * - ``u_msg_b``
+     - 807.7
+     - 13
+     - ``i_b_hot_reset`` to ``pba_r[31]``
    * - outputs
-     - 1,255.5
-     - 1
-     - ``u_egr_b.o_tx_tvalid`` to ``o_b_tx_tvalid``
+     - 927.7
+     - 4
+     - ``i_b_hot_reset`` to ``o_b_rx_tready``
+   * - top-level registers
+     - 955.8
+     - 17
+     - ``u_npt_ba.u_emit.u_data.seq_slot_r[2]`` to an unnamed register
 
-The three worst units share one start, the TX ready input. In the egress it decides the next TLP and the grant, and the grant of the read-piece source goes on in the same cycle into the issue of the tag tracker and the pop of the NP queue, and from there into ord's free count. These are the first paths to watch after placement.
+The worst paths now start at the link-state inputs. ``tnb_top`` gates the TX ready seen by each egress with the raw link state, so that no beat is counted while the port is held, and that gate sits in front of the path that was worst before: the egress decision, the grant of the read-piece source, the issue into the tag tracker and the pop of the NP queue. These are the first paths to watch after placement, and a registered link state at the top would take the gate out of the path at the cost of one cycle of reaction.
 
 Caveats
 -------
 
 - There are no wire parasitics before placement. The deepest paths have about 20 cells, and wire delay on the 512-bit buses will take part of the margin.
-- 96 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
-- With the reset cut, one endpoint is unconstrained (``u_egr_b.u_credit.data_ok_r[1]``), because its D input depends on the reset only. With the cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The worst reset path then has 736.3 ps of slack, to ``o_a_np_grant``.
+- 118 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
+- With the reset cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The reset-path figures of the earlier run were not taken again.
 - The fast-corner libraries of the platform differ from the slow ones on the XOR and half-adder arcs, and the single-corner macro libraries are read only once for both corners. Both give warnings when the corners are loaded. Only the slow corner is used here.
 - Hold, the fast corner, power and the gate-level simulation of the netlist were not run.
 
 Layout
 ------
 
-``make pnr`` runs the flow from floorplan to the finish stage. It has not been run yet. The full design has 519,472 cells, which is far more than lays out within the memory of the project's machines. Layout therefore runs unit by unit on ``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg`` and ``tnb_egr`` with their default parameters (``PNR_DESIGNS`` selects them). Each unit gets the same SDC, so its ports get the same 20 % budget. After floorplan the target appends an ``unset_path_exceptions`` for ``i_rst_n`` to the floorplan SDC, which every later stage reads.
+``make pnr`` runs the flow from floorplan to the finish stage. It has not been run yet. The full design has 632,249 cells, which is far more than lays out within the memory of the project's machines. Layout therefore runs unit by unit on ``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg`` and ``tnb_egr`` with their default parameters (``tnb_cont`` and ``tnb_msg`` are not in the list yet) (``PNR_DESIGNS`` selects them). Each unit gets the same SDC, so its ports get the same 20 % budget. After floorplan the target appends an ``unset_path_exceptions`` for ``i_rst_n`` to the floorplan SDC, which every later stage reads.
 
 Running
 -------

@@ -50,7 +50,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 196 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget (prints the figures, then fails on the answers already begun, see Known issues) |
-| synthesis on ASAP7 at 575 MHz, slow corner, before placement, design with the read path and before the answer budget | 519,472 cells with 42 macros, 120,112 µm², worst setup slack +318.3 ps, no failing endpoint | `make synth` |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement, design with containment and messages before its last containment fixes (see doc/synthesis.rst) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -99,4 +99,4 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - A second Initiate Function Level Reset written while the first waits for its completion to start is completed but starts no reset of its own.
 - An MSI-X vector raised again in the cycle its previous write starts on TX is sent twice, and a vector whose mask is set in the cycle it is taken by the egress is still sent.
 - `rtl/tnb_rx.sv` holds about 690 lines of logic, past the 600 at which a file is split.
-- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner. `i_tx_tready` reaches the egress decision and from there the tag tracker and ord in the same cycle, which is among the worst paths. Layout has not been run.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on the design before its last containment fixes. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
