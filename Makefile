@@ -34,8 +34,8 @@ help:
 
 # LINT
 # slang runs with every warning enabled except these:
-#   unused-package-subroutine   the package holds the header helpers of every unit, and a unit
-#                      that is not written yet leaves its helpers unused
+#   unused-package-subroutine   the package keeps a full set of TLP field helpers, and one of
+#                      them (length_credits) has no user in the current units
 #   sign-compare, sign-conversion, arith-op-mismatch   a size cast of an integer parameter
 #                      (COUNT_W'(DEPTH)) stays signed for slang, and Verilator -Wall checks the widths
 #   useless-cast       casts that pin modular pointer arithmetic to the pointer width are written on
