@@ -1,5 +1,3 @@
-import functools
-
 import cocotb
 from cocotbext.pcie.core.tlp import CplStatus
 
@@ -8,6 +6,7 @@ from tb.controller import MAX_UNUSED_GRANTS
 from tb.host import RequestAborted
 from tb.memory import Answer
 from tb.scoreboard import REAL_AFTER_EVENT
+from test_reads import ENVS, with_context
 from tb.model import (
     REG_CNT_UNEXP_CPL, REG_CNT_REFUSED, CONT_ALL_ONES, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, ERR_VALID, REG_CNT_MALFORMED, REG_CNT_SEG_DROP,
     REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS, REG_ERR_CAUSE, SEG_SHIFTS,
@@ -21,7 +20,6 @@ PAGE = 4096
 # window 0 segment 2 below 4 GB and segment 3 above, window 1 segment 1 above
 SEGMENTS = {0: {2: 0x0000_0000_6A00_0000, 3: 0x0000_0042_0030_0000}, 1: {1: 0x0000_0030_0000_0000}}
 PLACES = [(window, index) for window, table in SEGMENTS.items() for index in table]
-ENVS = []
 
 
 def segment_base(side, window, index):
@@ -31,20 +29,6 @@ def segment_base(side, window, index):
 def place_offset(place, offset):
     window, index = place
     return (index << SEG_SHIFTS[window]) + offset
-
-
-def with_context(test):
-    """Add the first scoreboard errors to an assertion failure, which they often explain."""
-    @functools.wraps(test)
-    async def run(dut):
-        try:
-            await test(dut)
-        except AssertionError as error:
-            env = ENVS[-1] if ENVS else None
-            if env is not None and env.scoreboard.errors and "scoreboard:" not in str(error):
-                raise AssertionError(f"{error}{env.first_errors()}") from error
-            raise
-    return run
 
 
 async def start(dut, seed, watchdog, mps=(256, 256), mrrs=(512, 512), ext_tag=(True, True), credits=None,
