@@ -556,7 +556,7 @@ Host X rings doorbell *n* of side Y by writing 1 to bit *n* of ``PEER_DB_SET`` i
 
 Applying ``PEER_DB_SET`` sets the given bits of side Y's ``DB_STATUS``. For each bit *n* that goes from 0 to 1 with ``DB_MASK`` bit *n* clear, vector *n* is raised. A bit already set raises nothing. Host Y clears bits by writing 1 to them in ``DB_STATUS``, and a bit set and cleared in one cycle stays set. ``DB_MASK`` only stops the interrupt, so a masked bit is still set in ``DB_STATUS`` and raises nothing when it is unmasked later.
 
-A raised vector *n* is sent if MSI-X Enable is set, Function Mask is clear and the Mask bit of entry *n* is clear. Otherwise PBA bit *n* is set. Whenever a PBA bit is set and its vector may be sent, the bit is cleared and the vector is sent. A vector raised again while it is waiting to be sent or pending in the PBA is sent once.
+A raised vector *n* is sent if MSI-X Enable is set, Function Mask is clear and the Mask bit of entry *n* is clear. Otherwise PBA bit *n* is set. Whenever a PBA bit is set and its vector may be sent, the bit is cleared and the vector is sent. A vector raised again while it is waiting to be sent or pending in the PBA is sent once. A vector raised in the cycle its write starts on TX is sent again after it. The masks are checked when the egress takes the vector, before its header is built, so a vector taken in the cycle its mask is set, or earlier, is still sent.
 
 An MSI-X write is a memory write of one DW leaving on TX Y with the entry's address and data as they are when its header is built, a 3 DW header if the address is below 4 GB and a 4 DW header otherwise, side Y's ID as Requester ID, Tag 0, TC 0, attributes 0, First DW BE 0xF and Last DW BE 0. A vector raised by a peer write is sent after every posted write that was received on RX X before that peer write has started on TX Y. MSI-X writes are not ordered against completions or error messages, and vectors raised together leave lowest first. They use posted credit like any write.
 
@@ -740,7 +740,7 @@ On every event:
 - Every posted write in either direction whose header has not started on its TX is dropped and counted in ``CONT_DROPPED``. This includes doorbell and scratchpad writes toward the peer. A write split in two for a far Max_Payload_Size of 128 whose first part has started sends its second part if its destination is live and is dropped and counted if its destination failed.
 - Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
-- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
+- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent. A second Initiate Function Level Reset written while the first waits for its completion is completed as usual and starts no reset of its own, because the reset of the first covers it.
 - On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
 - TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response. Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
 - Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
