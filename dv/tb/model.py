@@ -605,6 +605,7 @@ class SideState:
         self.cpl_timeout = CPL_TIMEOUT_MAX
         self.all_ones = False
         self.stall_timeout = 0
+        self.flr_requested = False  # an Initiate FLR waits for its completion to start
 
     # DERIVED STATE
     @property
@@ -1000,6 +1001,12 @@ class Model:
             side.bus, side.device = item.config_bus_device
             flr = side.cfg_write(register, item.payload_dword(0), item.first_be)
             outcome.completion = self.completion(side, item, CplStatus.SC, TlpType.CPL, 4, 0)
+            if flr and side.flr_requested:
+                # a second Initiate FLR while the first waits is completed as usual, and the first reset covers it
+                outcome.completion.survives_event = True
+                flr = False
+            elif flr:
+                side.flr_requested = True
             # the function reset starts once this completion has started on TX
             outcome.completion.initiates_flr = side.name if flr else None
             outcome.action = "config write"
@@ -1030,6 +1037,7 @@ class Model:
                 be = item.first_be if index == 0 else item.last_be
                 if be == 0xF:
                     side.bar0_write(offset + 4 * index, item.payload_dword(index))
+            self.msg.masks_written(side.name)
             outcome.action = "register write"
             return outcome
         values, cares = [], []

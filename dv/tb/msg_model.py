@@ -67,6 +67,7 @@ class MessageSide:
         self.spads = [0] * SPADS
         self.table = [[0, 0, 0, VECTOR_MASKED] for _ in range(MSIX_VECTORS)]
         self.pba = 0
+        self.racing = 0  # vectors masked while their write waited at the egress, sent or in the PBA
 
     def address(self, vector):
         entry = self.table[vector]
@@ -147,6 +148,7 @@ class MsixWrite:
         self.group = group
         self.optional = optional
         self.deadline = None  # last cycle it may start, once its side has failed
+        self.racing = False  # masked while waiting, so it is sent now or from the PBA once unmasked
 
     def summary(self):
         return f"MSI-X vector {self.vector} to {self.tlp.address:#x} data {self.tlp.data.hex()}"
@@ -192,7 +194,7 @@ class MessageModel:
     def unsettled(self, name, offset):
         """Bits of side name's register at offset that a peer write still on its way may change."""
         self.recent[name] = [op for op in self.recent[name] if op.applied > self.now - SETTLE_CYCLES]
-        bits = 0
+        bits = self.side(name).racing if offset == REG_MSIX_PBA else 0
         for op in self.queued[name] + self.recent[name] + self.doubtful[name]:
             for register, mask in op.touched():
                 if register == offset:
@@ -279,6 +281,10 @@ class MessageModel:
         group = next(self.groups)
         owed = []
         for vector in sorted(vectors):
+            if state.racing >> vector & 1:
+                # covered if the write still waits in the PBA, and sent again if it had gone
+                owed.append(self.send(name, vector, after_writes, group, optional=True))
+                continue
             if self.waiting(name, vector):
                 # the write owed may already have been built, so one more is allowed
                 owed.append(self.send(name, vector, after_writes, group, optional=True))
@@ -294,9 +300,26 @@ class MessageModel:
         state = self.side(name)
         return any(msix.vector == vector and msix.side is state and not msix.optional for msix in self.expected[name])
 
+    def masks_written(self, name):
+        """A vector whose write waits at the egress when its mask is set may have been taken already."""
+        state = self.side(name)
+        for msix in self.expected[name]:
+            if msix.side is state and not msix.optional and not self.may_send(name, msix.vector):
+                msix.optional = True
+                msix.racing = True
+                state.racing |= 1 << msix.vector
+
     def release_pending(self, name):
         """Send every PBA vector of side name that may now be sent, lowest first."""
         state = self.side(name)
+        for vector in bits_of(state.racing):
+            if self.may_send(name, vector):
+                # sent before the mask or held in the PBA, the write is owed exactly once
+                state.racing &= ~(1 << vector)
+                for msix in self.expected[name]:
+                    if msix.racing and msix.vector == vector and msix.side is state:
+                        msix.optional = False
+                        msix.racing = False
         group = next(self.groups)
         for vector in bits_of(state.pba):
             if self.may_send(name, vector):
@@ -337,6 +360,8 @@ class MessageModel:
             return [f"TX {name} cycle {cycle}: MSI-X write that no raised vector predicts: {tlp.summary()}"]
         index = next((n for n in matches if not owed[n].optional), matches[0])
         msix = owed.pop(index)
+        if msix.racing:
+            msix.side.racing &= ~(1 << msix.vector)
         problems = []
         if msix.deadline is not None and not self.may_start(name, cycle, msix.deadline):
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} toward the failed side after the event, "

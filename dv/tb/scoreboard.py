@@ -207,7 +207,11 @@ class Scoreboard:
     def check_reuse(self, name, holder, piece, cycle):
         state = holder.state
         text = f"TX {name} cycle {cycle}: tag {piece.tag} given to {piece.summary()} while held by {holder.summary()}"
-        if state in ("issued", "orphan"):
+        if state == "orphan" and holder.abandoned and holder.event_held:
+            # held across an event until its timeout and quarantine, as no completion will come
+            if cycle < self.model.quarantine_end(holder):
+                self.error(f"{text}, before its quarantine ended at cycle {self.model.quarantine_end(holder)}")
+        elif state in ("issued", "orphan"):
             self.error(text)
         elif state == "failed" or (state == "complete" and holder.index == 0):
             # held until the answer has started on TX X, which may be seen there after this cycle
@@ -433,14 +437,17 @@ class Scoreboard:
 
         for name in codes:
             waiting = self.completions[name]
+            kept = {key for key, queue in waiting.items()
+                    if queue and all(getattr(tlp, "survives_event", False) for tlp in queue)}
             for key in list(waiting):
-                if not any(getattr(tlp, "read", None) is not None for tlp in waiting[key]):
+                if key not in kept and not any(getattr(tlp, "read", None) is not None for tlp in waiting[key]):
                     self.optional_completions[name][key] = (waiting.pop(key), settle_by)
             self.messages_waived[name] = Counter(self.messages_expected[name])
             self.model.msg.cut(name, settle_by)
-            for callback in list(self.waiters[name].values()):
-                callback(None)
-            self.waiters[name].clear()
+            for key, callback in list(self.waiters[name].items()):
+                if key not in kept:
+                    callback(None)
+                    del self.waiters[name][key]
 
     def observe_optional_write(self, name, tlp, cycle):
         queue = self.optional[name]
