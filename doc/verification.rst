@@ -522,6 +522,36 @@ The egress stall event has no input at the ports. It comes between ``STALL_TIMEO
    * - ``test_cont_regs_across_link_down_and_reenumeration``
      - link down of each side in turn with both sides' ``CONT_CTRL``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT`` programmed, writes from the live host while contained and the live side armed. In its first reads after the link returns and after re-enumeration the failed side reads its per-side registers at reset values, and both sides read the record, ``CONT_HDR``, ``CONT_DROPPED`` and ``CONT_STATUS`` unchanged and alike. Writes to read-only bits change nothing, ``CPL_TIMEOUT`` is clamped to 1 to 50,000 and ignores a partial write, a write clears ``CONT_DROPPED``, bit 31 clears the record and ``CONT_HDR`` then reads 0, and an arm write after re-arm changes nothing. ``CONT_STATUS`` bit 1 is not checked, because the specification defines it only for the flush after an event
 
+Containment races (``test_cont_races.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests place an event or a register write at a chosen cycle against a TLP on a stream. The test acts once the environment has sampled an edge, so an input it drives is sampled at the next edge. Where the specification fixes only an order and not a latency, a sweep checks that one threshold separates the outcomes and that every round gives an outcome the rules allow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_completion_in_rx_at_link_down``
+     - B reads 512 bytes of A's memory in all-ones mode and link A drops 1 to 6 cycles after the header of the last far completion is taken on RX A: one answer, started after the event, and ``CNT_UNEXP_CPL`` zero on both sides after re-arm
+   * - ``test_flr_late_completion_dropped``
+     - far FLR with three pieces outstanding at B (two held, one never answered, far Extended Tag Field Enable clear): one CA each. After re-arm 40 reads never take a held tag, the unanswered piece's tag is not used within 2T of its header, the late completions are dropped without a log or count, and 32 reads held at once then use every tag and get their data
+   * - ``test_link_down_at_completion_grant``
+     - link B down at each cycle from six before to three after the cycle in which TX A takes the answer's first completion (measured in a round without an event, no backpressure): one answer per read, a synthesized one never before the event, and real data only if it started by the event's boundary or as the one TLP that may follow it
+   * - ``test_link_down_at_last_part``
+     - a 1 KB read in four pieces of 64-byte far completions, link B down 1 to 9 cycles after the header of its last part is taken on RX B, all-ones mode: the same checks
+   * - ``test_flr_between_split_completions``
+     - far FLR after the first of four 64-byte parts of a 256-byte piece: one CA. The tag is not reused after the second part, the last two parts are dropped without a log or count, and 32 reads held at once then use the tag again
+   * - ``test_answer_kind_for_queued_not_started``
+     - 24 reads of 512 bytes with all data arrived and TX X held, then the far link drops: every read gets the synthesized response except at most the one answer already offered on the held port. CA mode from A, all-ones mode from B
+   * - ``test_msix_raise_and_mask_timing``
+     - a vector raised again while its write waits on a held TX B, with TX B released at 22 offsets: sent once or twice, twice exactly when the write started no later than the second raise, with one threshold for every round. The Mask bit set while TX B holds two local completions ahead of the vector, released at 16 offsets: either sent before the unmask with PBA clear or held in the PBA, sent once in all, with one threshold. In every round run so far the vector was sent, so the outcome held in the PBA is reached only by ``test_msix_masks_pba_and_doorbell_mask``
+   * - ``test_second_initiate_flr_while_first_waits``
+     - two Initiate FLR writes from host B while TX B holds the first completion: both completed with SC, one run of RX B ready low long enough for a function reset, code 4 recorded for B, A's reads answered, ``CONT_DROPPED``, re-arm and traffic
+   * - ``test_cont_status_flush_finished_while_side_down``
+     - link B down under traffic both ways: once every read of A is answered and the streams are quiet, ``CONT_STATUS`` read from A shows contained, B in reset and the flush finished, again after A arms and after window traffic from A while contained. B then comes up with a write in its first cycle refused with cause 4, both arm, and traffic crosses with no write from before the event
+
 Design review findings
 ----------------------
 
@@ -569,26 +599,6 @@ The findings are listed in the design review. Parts of a finding that belong to 
      - ``test_link_down_with_completions_queued_toward_failed_side``
    * - 18
      - ``test_containment_bound_all_tags_and_budget``
-
-Planned tests
--------------
-
-The directed tests that the design review fixed for containment are written (see Containment and the findings table above). The protocol models add these, which are not written yet. ``test_flr_then_late_completion_for_held_tag`` covers the first half of ``test_flr_late_completion_dropped``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - planned test
-     - case
-   * - ``test_completion_in_rx_at_link_down``
-     - B reads 512 bytes of A's memory and A's link drops 1 to 6 cycles after the completion header is taken on RX A: one Completer Abort, no unexpected completion counted
-   * - ``test_flr_late_completion_dropped``
-     - a far FLR with a read outstanding, then its completion: dropped, and the tag not reused before it
-   * - ``test_link_down_at_completion_grant``, ``test_link_down_at_last_part``
-     - far link down swept over the cycles around a completion grant and after a last part
-   * - ``test_flr_between_split_completions``
-     - far FLR after the first of four 64-byte completions of a piece
 
 Mutation
 --------

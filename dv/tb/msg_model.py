@@ -358,7 +358,8 @@ class MessageModel:
         matches = [n for n, msix in enumerate(owed) if msix.tlp == tlp]
         if not matches:
             return [f"TX {name} cycle {cycle}: MSI-X write that no raised vector predicts: {tlp.summary()}"]
-        index = next((n for n in matches if not owed[n].optional), matches[0])
+        index = next((n for n in matches if not owed[n].optional),
+                     next((n for n in matches if owed[n].racing), matches[0]))
         msix = owed.pop(index)
         if msix.racing:
             msix.side.racing &= ~(1 << msix.vector)
