@@ -34,7 +34,7 @@ First review
      - A TLP still in the rx or xlat pipeline when an event flushes ord enters the queue afterwards and is delivered after re-arm. A reset in mid-TLP leaves payload beats that pair with the next header.
      - late write, data corruption
      - A containment epoch is stamped at header capture and old-epoch TLPs are dropped or answered at ord. The payload FIFO rolls back to the last whole TLP.
-     - test_errors.test_malformed_tlps_dropped_and_logged (rollback on a length error), test_cont.test_link_down_each_side_mid_traffic_then_rearm, test_cont.test_link_down_while_write_payload_trickles, test_cont_events.test_long_writes_while_contained_counted, test_cont.test_hot_reset_and_flr_each_side_mid_traffic (failing)
+     - test_errors.test_malformed_tlps_dropped_and_logged (rollback on a length error), test_cont.test_link_down_each_side_mid_traffic_then_rearm, test_cont.test_link_down_while_write_payload_trickles, test_cont_events.test_long_writes_while_contained_counted, test_cont.test_hot_reset_and_flr_each_side_mid_traffic
    * - 5
      - A read whose last part has arrived and whose descriptor is queued also gets a synthesized response on the event, so the host gets two answers.
      - invariant broken
@@ -102,7 +102,7 @@ Second review
      - An FLR stops RX in mid-TLP while the controller, whose link stays up, still holds the remaining beats. After the reset the next beat is parsed as a header and user data is decoded as a TLP.
      - data corruption
      - On an FLR the rest of the interrupted TLP is discarded through tlast. Only a link down or hot reset clears the beat state.
-     - test_cont_events.test_flr_in_mid_write_discards_rest_of_tlp, test_cont.test_hot_reset_and_flr_each_side_mid_traffic (failing)
+     - test_cont_events.test_flr_in_mid_write_discards_rest_of_tlp, test_cont.test_hot_reset_and_flr_each_side_mid_traffic
    * - 16
      - A partner that panics with its link up returns no more credits. The posted queue fills, RX stops, and the live host cannot even reach its own registers.
      - hang
