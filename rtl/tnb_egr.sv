@@ -47,7 +47,9 @@ module tnb_egr
     input  logic                        i_fcpl_pld_valid,
     input  logic       [    DATA_W-1:0] i_fcpl_pld_data,
     output logic                        o_fcpl_pld_pop,
+    output logic                        o_fcpl_chosen,
     output logic                        o_fcpl_started,
+    input  logic                        i_fcpl_recall,       // drop the staged forwarded head
     input  logic                        i_cpl_valid,
     input  loc_tlp_t                    i_cpl_tlp,
     output logic                        o_cpl_pop,
@@ -147,6 +149,10 @@ module tnb_egr
   logic                                    read_empty;
   logic                                    forwarded_empty;
   logic                                    forwarded_discard;
+  logic                                    forwarded_advance;
+  logic                                    unused_completion_advance;
+  logic                                    unused_message_advance;
+  logic                                    unused_msix_advance;
   logic                                    unused_completion_discard;
   logic                                    unused_completion_empty;
   logic                                    unused_message_discard;
@@ -226,9 +232,11 @@ module tnb_egr
       .o_pop            (pop[SRC_COMPLETION]),
       .i_grant          (grant[SRC_COMPLETION]),
       .i_flush          (local_flush),
+      .i_drop_head      (1'b0),
       .i_pld_valid      (1'b0),
       .i_pld_free       (1'b0),
       .o_pld_discard    (unused_completion_discard),
+      .o_advance        (unused_completion_advance),
       .o_empty          (unused_completion_empty),
       .o_stage_valid    (stage_valid[SRC_COMPLETION]),
       .o_stage_hdr      (stage_hdr[SRC_COMPLETION]),
@@ -253,9 +261,11 @@ module tnb_egr
       .o_pop            (pop[SRC_FORWARDED]),
       .i_grant          (grant[SRC_FORWARDED]),
       .i_flush          (local_flush),
+      .i_drop_head      (i_fcpl_recall),
       .i_pld_valid      (i_fcpl_pld_valid),
       .i_pld_free       (forwarded_free),
       .o_pld_discard    (forwarded_discard),
+      .o_advance        (forwarded_advance),
       .o_empty          (forwarded_empty),
       .o_stage_valid    (stage_valid[SRC_FORWARDED]),
       .o_stage_hdr      (stage_hdr[SRC_FORWARDED]),
@@ -280,9 +290,11 @@ module tnb_egr
       .o_pop            (pop[SRC_MESSAGE]),
       .i_grant          (grant[SRC_MESSAGE]),
       .i_flush          (local_flush),
+      .i_drop_head      (1'b0),
       .i_pld_valid      (1'b0),
       .i_pld_free       (1'b0),
       .o_pld_discard    (unused_message_discard),
+      .o_advance        (unused_message_advance),
       .o_empty          (unused_message_empty),
       .o_stage_valid    (stage_valid[SRC_MESSAGE]),
       .o_stage_hdr      (stage_hdr[SRC_MESSAGE]),
@@ -307,9 +319,11 @@ module tnb_egr
       .o_pop            (pop[SRC_MSIX]),
       .i_grant          (grant[SRC_MSIX]),
       .i_flush          (local_flush),
+      .i_drop_head      (1'b0),
       .i_pld_valid      (1'b0),
       .i_pld_free       (1'b0),
       .o_pld_discard    (unused_msix_discard),
+      .o_advance        (unused_msix_advance),
       .o_empty          (unused_msix_empty),
       .o_stage_valid    (stage_valid[SRC_MSIX]),
       .o_stage_hdr      (stage_hdr[SRC_MSIX]),
@@ -436,6 +450,7 @@ module tnb_egr
     grant = (decide && !grant_block) ? pick : '0;
     advance = grant;
     advance[SRC_POSTED] = grant[SRC_POSTED] || posted_advance;
+    advance[SRC_FORWARDED] = grant[SRC_FORWARDED] || forwarded_advance;
   end
 
   always_ff @(posedge i_clk) begin
@@ -456,6 +471,7 @@ module tnb_egr
   assign o_np_started     = started && (started_source == SOURCE_W'(SRC_READ));
   assign o_np_started_tag = o_tx_tdata[TAG_LSB+:TAG_W];
   assign o_fcpl_started   = started && (started_source == SOURCE_W'(SRC_FORWARDED));
+  assign o_fcpl_chosen    = grant[SRC_FORWARDED];
   assign o_msg_started    = started && (started_source == SOURCE_W'(SRC_MESSAGE));
   assign o_cpl_started    = started && (started_source == SOURCE_W'(SRC_COMPLETION));
   assign o_msix_started   = started && (started_source == SOURCE_W'(SRC_MSIX));

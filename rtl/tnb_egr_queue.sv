@@ -15,9 +15,11 @@ module tnb_egr_queue
     output logic                    o_pop,             // pop, the queue head enters the stage
     input  logic                    i_grant,
     input  logic                    i_flush,           // drop the staged entries
+    input  logic                    i_drop_head,       // drop the head, which is not offered
     input  logic                    i_pld_valid,
     input  logic                    i_pld_free,        // no granted entry still owes FIFO beats
     output logic                    o_pld_discard,     // pop one FIFO beat of a dropped entry
+    output logic                    o_advance,         // head dropped without a grant
     output logic                    o_empty,
     output logic                    o_stage_valid,
     output tlp_hdr_t                o_stage_hdr,
@@ -61,8 +63,12 @@ module tnb_egr_queue
   assign has_data   = fmt_has_data(dw0.fmt);
 
   // TAKE
-  assign take       = i_valid && ready;
-  assign o_pop      = take;
+  logic     drop;
+
+  assign take      = i_valid && ready;
+  assign o_pop     = take;
+  assign drop      = i_drop_head && head_valid && !i_flush;
+  assign o_advance = drop;
 
   always_comb begin
     incoming             = '0;
@@ -87,7 +93,7 @@ module tnb_egr_queue
       .i_entry          (incoming),
       .i_need_dw        (has_data ? dw0.length : '0),
       .o_ready          (ready),
-      .i_grant          (i_grant),
+      .i_grant          (i_grant || drop),
       .i_flush          (i_flush),
       .i_mark_in        (1'b0),
       .i_mark           (1'b0),
@@ -110,7 +116,14 @@ module tnb_egr_queue
 
     logic unused_pld;
     assign unused_pld = ^{i_pld_valid, i_pld_free};
+
+`ifndef SYNTHESIS
+    a_inline_never_dropped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_drop_head);
+`endif
   end else begin : g_fifo
+    logic [STAGED_W-1:0] drop_beats;
+
     logic [ STAGED_W-1:0] staged_r;  // FIFO beats of the staged entries
     logic [ STAGED_W-1:0] staged_nxt;
     logic [ STAGED_W-1:0] staged_kept;
@@ -119,11 +132,13 @@ module tnb_egr_queue
 
     assign o_pld_discard = (discard_r != '0) && i_pld_free && i_pld_valid;
     assign take_beats = take ? STAGED_W'(incoming.beats) : '0;
-    assign staged_kept = staged_r - (i_grant ? STAGED_W'(head.beats) : '0);
+    assign drop_beats = drop ? STAGED_W'(head.beats) : '0;
+    assign staged_kept = staged_r - ((i_grant || drop) ? STAGED_W'(head.beats) : '0);
 
+    // A dropped head owes its beats like a flushed entry
     always_comb begin
       staged_nxt  = staged_kept + take_beats;
-      discard_nxt = discard_r - DISCARD_W'(o_pld_discard);
+      discard_nxt = discard_r - DISCARD_W'(o_pld_discard) + DISCARD_W'(drop_beats);
       if (i_flush) begin
         staged_nxt  = '0;
         discard_nxt = discard_nxt + DISCARD_W'(staged_kept) + DISCARD_W'(take_beats);
@@ -143,7 +158,8 @@ module tnb_egr_queue
 `ifndef SYNTHESIS
     a_discard_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_flush |-> 32'(discard_r) + 32'(staged_kept) + 32'(take_beats) < 2 ** DISCARD_W);
+        i_flush || drop |-> 32'(discard_r) + 32'(staged_kept) + 32'(take_beats)
+        + 32'(drop_beats) < 2 ** DISCARD_W);
 
     a_staged_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !head_valid |-> staged_r == '0);
@@ -151,7 +167,7 @@ module tnb_egr_queue
   end
 
   // OUTPUTS
-  assign o_stage_valid   = head_valid && (discard_r == '0);
+  assign o_stage_valid   = head_valid && (discard_r == '0) && !i_drop_head;
   assign o_empty         = !head_valid && (discard_r == '0);
   assign o_stage_hdr     = head.hdr;
   assign o_stage_4dw     = head.long_header;
@@ -166,6 +182,12 @@ module tnb_egr_queue
 
   a_no_grant_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_flush && i_grant));
+
+  a_no_grant_of_dropped_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_drop_head && i_grant));
+
+  a_drop_of_staged_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_head |-> head_valid || i_flush);
 
   a_discard_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_discard |-> i_pld_valid);

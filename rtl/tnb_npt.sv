@@ -37,7 +37,9 @@ module tnb_npt
     output logic                          o_fcpl_pld_valid,
     output logic       [      DATA_W-1:0] o_fcpl_pld_data,
     input  logic                          i_fcpl_pld_pop,
+    input  logic                          i_fcpl_chosen,
     input  logic                          i_fcpl_started,
+    output logic                          o_fcpl_recall,
     output logic                          o_cost_release_valid,
     output logic       [      COST_W-1:0] o_cost_release,
     input  logic                          i_event,
@@ -74,8 +76,11 @@ module tnb_npt
   logic [ TAG_W-1:0]      answer_started_tag;
 
   // CONTAINMENT, tags to emission
+  logic                   take;
+  logic [ TAG_W-1:0]      take_tag;
   logic                   commit;
   logic [ TAG_W-1:0]      commit_tag;
+  logic [  TAGS-1:0]      read_gen;
   logic [  TAGS-1:0][1:0] read_kind;
   logic [  TAGS-1:0]      read_orphan;
   logic [  TAGS-1:0]      read_stranded;
@@ -122,6 +127,8 @@ module tnb_npt
       .i_release_ans       (release_ans),
       .i_answer_started    (answer_started),
       .i_answer_started_tag(answer_started_tag),
+      .i_take              (take),
+      .i_take_tag          (take_tag),
       .i_commit            (commit),
       .i_commit_tag        (commit_tag),
       .i_event             (i_event),
@@ -131,6 +138,7 @@ module tnb_npt
       .o_read_kind         (read_kind),
       .o_read_orphan       (read_orphan),
       .o_read_stranded     (read_stranded),
+      .o_read_gen          (read_gen),
       .o_reads_idle        (reads_idle),
       .o_cost_release_valid(o_cost_release_valid),
       .o_cost_release      (o_cost_release)
@@ -173,7 +181,10 @@ module tnb_npt
       .i_read_kind         (read_kind),
       .i_read_orphan       (read_orphan),
       .i_read_stranded     (read_stranded),
+      .i_read_gen          (read_gen),
       .i_event_near        (i_event && i_near_fail),
+      .o_take              (take),
+      .o_take_tag          (take_tag),
       .o_commit            (commit),
       .o_commit_tag        (commit_tag),
       .o_rd_valid          (rd_valid),
@@ -194,7 +205,9 @@ module tnb_npt
       .o_fcpl_pld_valid    (o_fcpl_pld_valid),
       .o_fcpl_pld_data     (o_fcpl_pld_data),
       .i_fcpl_pld_pop      (i_fcpl_pld_pop),
+      .i_fcpl_chosen       (i_fcpl_chosen),
       .i_fcpl_started      (i_fcpl_started),
+      .o_fcpl_recall       (o_fcpl_recall),
       .o_idle              (emit_idle)
   );
 

@@ -18,8 +18,11 @@ module tnb_npt_emit
     input logic [TAGS-1:0][1:0] i_read_kind,
     input logic [TAGS-1:0] i_read_orphan,
     input logic [TAGS-1:0] i_read_stranded,  // orphaned after its take
+    input logic [TAGS-1:0] i_read_gen,
     input logic i_event_near,  // requester side failed
-    output logic o_commit,  // answer kind fixed for the read
+    output logic o_take,  // answer taken for the read
+    output logic [TAG_W-1:0] o_take_tag,
+    output logic o_commit,  // first completion chosen, answer kind fixed
     output logic [TAG_W-1:0] o_commit_tag,
     output logic o_rd_valid,
     output logic [LINE_W-1:0] o_rd_line,
@@ -39,7 +42,9 @@ module tnb_npt_emit
     output logic o_fcpl_pld_valid,
     output logic [DATA_W-1:0] o_fcpl_pld_data,
     input logic i_fcpl_pld_pop,
+    input logic i_fcpl_chosen,
     input logic i_fcpl_started,
+    output logic o_fcpl_recall,
     output logic o_idle
 );
 
@@ -52,10 +57,10 @@ module tnb_npt_emit
   localparam int PLD_DEPTH = 8;
   localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1);
   localparam int HDR_COUNT_W = $clog2(HDR_DEPTH + 1);
-  localparam int STARTED_DEPTH = 4;
   localparam int HEADS = 16;  // answers taken whose head tag is not yet released
-  localparam int HEAD_PTR_W = $clog2(HEADS) + 1;
+  localparam int RING_W = $clog2(HEADS);
   localparam int SLOT_COUNT_W = 3;  // lines or beats of one completion, 1..4
+  localparam int OWED_W = PLD_COUNT_W + 1;
 
   // TYPES
   // Read fields kept per tag, meaningful for the first piece of a read
@@ -90,6 +95,8 @@ module tnb_npt_emit
     logic [ADDR_W-1:0] end_addr;        // byte after the read
     logic [ADDR_W-1:0] last_addr;       // last byte of the read
     logic              answer_only;
+    logic              gen;             // answer generation of the head tag at the take
+    logic [RING_W-1:0] slot;            // head ring slot
   } read_t;
 
   // Payload plan of one completion for the data side
@@ -105,6 +112,9 @@ module tnb_npt_emit
     logic [TAG_W-1:0]        head_next;
     logic [SLOT_W-1:0]       line;            // first line of the read in its slot
     logic [LANE_W-1:0]       shift;           // lane of the read's first DW
+    logic                    answer_only;
+    logic                    gen;
+    logic [RING_W-1:0]       slot;
   } seq_cmd_t;
 
   typedef struct packed {
@@ -113,6 +123,8 @@ module tnb_npt_emit
     logic [BEAT_DW-1:0] last_dw;
     logic               first;        // first completion of its answer
     logic               answer_only;
+    logic               gen;
+    logic [RING_W-1:0]  slot;
     logic [TAG_W-1:0]   head_tag;
   } hdr_entry_t;
 
@@ -129,15 +141,8 @@ module tnb_npt_emit
     logic [COST_W-1:0] cost;
   } ans_t;
 
-  // Head ring entry: the head tag of a read, or the cost of an answer-only read
-  typedef struct packed {
-    logic             answer_only;
-    logic [TAG_W-1:0] value;
-  } ring_t;
-
   localparam int CMD_W = $bits(seq_cmd_t);
   localparam int HDR_ENTRY_W = $bits(hdr_entry_t);
-  localparam int STARTED_W = 2 + TAG_W;
 
   // Only the ID and the payload size of the configuration state are used
   logic unused_cfg;
@@ -284,8 +289,8 @@ module tnb_npt_emit
   // stage and are taken only while no descriptor is offered. The descriptors of the reads
   // outstanding at an event are pushed one per cycle from the event, so those reads are
   // answered ahead of the ones that the freed budget lets in later, as the containment bound
-  // needs. The answer kind is read from the read state when the answer moves on, which is the
-  // point where containment can no longer change it.
+  // needs. The answer kind and the generation are read from the read state when the answer
+  // moves on. An event can still recall the answer until its first completion is chosen.
   logic      take_valid_r;
   cpl_desc_t take_desc_r;
   logic      take_ans_r;  // the stage holds an answer-only read
@@ -293,6 +298,7 @@ module tnb_npt_emit
   logic      take_all_ones_r;
   logic      take_orphan;
   answer_e   take_kind;
+  logic      take_gen;
   logic      take_move;
   logic      take_drop;
   logic      take_hold;
@@ -302,6 +308,7 @@ module tnb_npt_emit
   logic      head_room;
   logic      discard_r;
   logic      release_free;
+  logic [RING_W-1:0] push_slot;
 
   // Ordering fields are used by ord only
   logic      unused_head;
@@ -311,6 +318,7 @@ module tnb_npt_emit
 
   assign take_orphan = !take_ans_r && i_read_orphan[take_desc_r.head_tag];
   assign take_kind = answer_e'(i_read_kind[take_desc_r.head_tag]);
+  assign take_gen = i_read_gen[take_desc_r.head_tag];
   assign take_move = take_valid_r && !take_orphan && plan_free && head_room && !discard_r
       && !i_event_near;
   assign take_drop = take_valid_r && take_orphan && release_free;
@@ -320,8 +328,8 @@ module tnb_npt_emit
   assign o_ans_pop = pick_ans && !take_hold;
   assign context_ren = i_rst_n && (o_head_pop || take_hold);
   assign context_raddr = take_hold ? take_desc_r.head_tag : i_head.head_tag;
-  assign o_commit = take_move && !take_ans_r;
-  assign o_commit_tag = take_desc_r.head_tag;
+  assign o_take = take_move && !take_ans_r;
+  assign o_take_tag = take_desc_r.head_tag;
 
   // An answer-only read waiting here when the requester side fails is dropped with it
   always_ff @(posedge i_clk) begin
@@ -385,6 +393,8 @@ module tnb_npt_emit
     read_nxt.end_addr = ADDR_W'(read_base_addr) + read_base_bytes;
     read_nxt.last_addr = ADDR_W'(read_base_addr) + read_base_bytes - 1'b1;
     read_nxt.answer_only = take_ans_r;
+    read_nxt.gen = take_gen && !take_ans_r;
+    read_nxt.slot = push_slot;
 
     // A synthesized answer is all-ones data or one Completer Abort
     case (read_kind)
@@ -417,8 +427,12 @@ module tnb_npt_emit
     end
   end
 
-  assign plan_move = read_valid_r && cpl_take;
-  assign plan_free = !read_valid_r || (plan_move && plan_last);
+  // A recalled answer stops splitting, and its completions already built are dropped later
+  logic read_stale;
+
+  assign read_stale = !read_r.answer_only && (read_r.gen != i_read_gen[read_r.head_tag]);
+  assign plan_move = read_valid_r && cpl_take && !read_stale;
+  assign plan_free = !read_valid_r || (plan_move && plan_last) || read_stale;
 
   // A failed requester side ends the split at once
   always_ff @(posedge i_clk) begin
@@ -428,7 +442,7 @@ module tnb_npt_emit
       read_valid_r <= 1'b0;
     end else if (take_move) begin
       read_valid_r <= 1'b1;
-    end else if (plan_move && plan_last) begin
+    end else if ((plan_move && plan_last) || read_stale) begin
       read_valid_r <= 1'b0;
     end
   end
@@ -545,6 +559,8 @@ module tnb_npt_emit
     hdr_in.last_dw        = cpl_read_r.has_data ? cpl_last_dw : '0;
     hdr_in.first          = cpl_first_r;
     hdr_in.answer_only    = cpl_read_r.answer_only;
+    hdr_in.gen            = cpl_read_r.gen;
+    hdr_in.slot           = cpl_read_r.slot;
     hdr_in.head_tag       = cpl_read_r.head_tag;
 
     cmd_in                = '0;
@@ -559,6 +575,9 @@ module tnb_npt_emit
     cmd_in.head_next      = cpl_read_r.head_next;
     cmd_in.line           = cpl_addr_r[8:6];
     cmd_in.shift          = cpl_shift;
+    cmd_in.answer_only    = cpl_read_r.answer_only;
+    cmd_in.gen            = cpl_read_r.gen;
+    cmd_in.slot           = cpl_read_r.slot;
   end
 
   // HEADER AND COMMAND FIFOS
@@ -575,6 +594,8 @@ module tnb_npt_emit
   logic                                 cmd_drop;
   logic                                 hdr_drop_full;
   logic                                 hdr_drop_empty;
+  logic                                 hdr_drop_recall;
+  logic                                 ready_pop;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_free;
 
@@ -586,7 +607,7 @@ module tnb_npt_emit
       .i_rst_n(i_rst_n),
       .i_push (cpl_push),
       .i_data (hdr_in),
-      .i_pop  (i_fcpl_pop || hdr_drop_full || hdr_drop_empty),
+      .i_pop  (ready_pop || hdr_drop_empty),
       .o_valid(hdr_valid),
       .o_data (hdr_data),
       .o_full (hdr_full),
@@ -616,6 +637,8 @@ module tnb_npt_emit
   // PAYLOAD
   logic [PLD_COUNT_W-1:0] pld_count;
   logic                   cpl_done;
+  logic                   cpl_done_beats;
+  logic [     RING_W-1:0] done_slot;
   logic [      TAG_W-1:0] link_tag;
   logic                   tag_done;
   logic                   head_done;
@@ -641,6 +664,10 @@ module tnb_npt_emit
       .i_cmd_head_next     (cmd_head.head_next),
       .i_cmd_line          (cmd_head.line),
       .i_cmd_shift         (cmd_head.shift),
+      .i_cmd_answer_only   (cmd_head.answer_only),
+      .i_cmd_gen           (cmd_head.gen),
+      .i_cmd_slot          (cmd_head.slot),
+      .i_read_gen          (i_read_gen),
       .i_cmd_hold          (discard_r || i_event_near),
       .o_cmd_pop           (cmd_pop),
       .o_seq_busy          (seq_busy),
@@ -655,7 +682,9 @@ module tnb_npt_emit
       .o_tag_done          (tag_done),
       .o_head_done         (head_done),
       .o_done_tag          (done_tag),
+      .o_done_slot         (done_slot),
       .o_cpl_done          (cpl_done),
+      .o_cpl_done_beats    (cpl_done_beats),
       .o_pld_valid         (o_fcpl_pld_valid),
       .o_pld_data          (o_fcpl_pld_data),
       .i_pld_pop           (i_fcpl_pld_pop || pld_drop),
@@ -663,211 +692,109 @@ module tnb_npt_emit
   );
 
   // SHOWN HEADERS
-  // Headers whose payload is complete, counted in the cycle their last beat is pushed
-  logic [HDR_COUNT_W-1:0] ready_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= '0;
-    end else begin
-      ready_r <= ready_r + HDR_COUNT_W'(cpl_done) - HDR_COUNT_W'(i_fcpl_pop)
-          - HDR_COUNT_W'(hdr_drop_full);
-    end
-  end
-
-  assign o_fcpl_valid   = (ready_r != '0) && !discard_r && !i_event_near;
-  assign o_fcpl_hdr     = {32'h0, hdr_head.hdr};
-  assign o_fcpl_beats   = hdr_head.beats;
-  assign o_fcpl_last_dw = hdr_head.last_dw;
-
-  // ANSWER STARTED
-  // A popped header waits in the egress stage until TX takes it, in pop order.
-  logic                               started_valid;
-  logic [              STARTED_W-1:0] started_data;
-  logic                               started_full;
-  logic [$clog2(STARTED_DEPTH+1)-1:0] started_count;
-  logic [$clog2(STARTED_DEPTH+1)-1:0] started_free;
-  logic                               answer_start;
-  logic                               started_ans;
-  logic                               started_drop;
-  logic                               answer_started_r;
-  logic [                  TAG_W-1:0] answer_started_tag_r;
+  // One flag per header whose payload is complete, pushed in the cycle its last beat is pushed.
+  // The flag is clear for a completion of a recalled answer that the walk skipped, so the header
+  // is dropped without beats.
+  logic                   ready_valid;
+  logic                   ready_beats;
+  logic                   ready_full;
+  logic [HDR_COUNT_W-1:0] ready_count;
+  logic [HDR_COUNT_W-1:0] ready_free;
+  logic                   hdr_stale;
+  logic [     OWED_W-1:0] drop_beats_r;  // beats of dropped headers still in the payload FIFO
+  logic [     OWED_W-1:0] head_beats;  // beats of the head header in the payload FIFO
 
   tnb_fifo #(
-      .WIDTH(STARTED_W),
-      .DEPTH(STARTED_DEPTH)
-  ) u_started_fifo (
+      .WIDTH(1),
+      .DEPTH(HDR_DEPTH)
+  ) u_ready_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_fcpl_pop),
-      .i_data ({hdr_head.first, hdr_head.answer_only, hdr_head.head_tag}),
-      .i_pop  (i_fcpl_started || started_drop),
-      .o_valid(started_valid),
-      .o_data (started_data),
-      .o_full (started_full),
-      .o_count(started_count),
-      .o_free (started_free)
+      .i_push (cpl_done),
+      .i_data (cpl_done_beats),
+      .i_pop  (ready_pop),
+      .o_valid(ready_valid),
+      .o_data (ready_beats),
+      .o_full (ready_full),
+      .o_count(ready_count),
+      .o_free (ready_free)
   );
 
-  // Headers popped before the requester side failed are dropped by the egress and never start
-  assign answer_start = i_fcpl_started && started_data[TAG_W+1];
-  assign started_ans  = started_data[TAG_W];
-  assign started_drop = discard_r && started_valid && !i_fcpl_started;
+  assign hdr_stale = !hdr_head.answer_only && (hdr_head.gen != i_read_gen[hdr_head.head_tag]);
+  assign hdr_drop_recall = ready_valid && hdr_stale && !discard_r && !i_event_near;
+  assign ready_pop = i_fcpl_pop || hdr_drop_full || hdr_drop_recall;
+  assign head_beats = ready_beats ? OWED_W'(hdr_head.beats) : '0;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      answer_started_r <= 1'b0;
-    end else begin
-      answer_started_r <= answer_start && !started_ans && !discard_r && !i_event_near;
-    end
-  end
+  // A header behind dropped beats waits until they are popped, so the egress never takes them
+  assign o_fcpl_valid = ready_valid && !hdr_stale && (drop_beats_r == '0) && !discard_r
+      && !i_event_near;
+  assign o_fcpl_hdr = {32'h0, hdr_head.hdr};
+  assign o_fcpl_beats = hdr_head.beats;
+  assign o_fcpl_last_dw = hdr_head.last_dw;
 
-  always_ff @(posedge i_clk) begin
-    if (i_fcpl_started) begin
-      answer_started_tag_r <= started_data[TAG_W-1:0];
-    end
-  end
+  // HEADS AND RELEASES
+  logic heads_egress_empty;
+  logic ring_empty;
 
-  assign o_answer_started     = answer_started_r;
-  assign o_answer_started_tag = answer_started_tag_r;
-
-  // HEAD TAGS AND RELEASE
-  // A tag of a later piece is released when its last line has been read. The head tag
-  // is released only once its lines are read and the first completion of its answer
-  // has started on TX, so that the started report always names a read still held.
-  // Answers pass both points in the order they were taken.
-  // An answer-only read has a ring entry too, and its release carries its cost.
-  ring_t                  head_ring_r    [HEADS];
-  ring_t                  ring_head;
-  logic  [HEAD_PTR_W-1:0] head_push_r;
-  logic  [HEAD_PTR_W-1:0] head_done_r;
-  logic  [HEAD_PTR_W-1:0] head_start_r;
-  logic  [HEAD_PTR_W-1:0] head_release_r;
-  logic                   head_release;
-  logic                   ring_drop;
-  logic                   release_r;
-  logic                   release_drop_r;
-  logic  [     TAG_W-1:0] strand_pick;
-  logic                   release_ans_r;
-  logic  [     TAG_W-1:0] release_tag_r;
-
-  assign head_room = (HEAD_PTR_W'(head_push_r - head_release_r) != HEAD_PTR_W'(HEADS));
-  assign ring_head = head_ring_r[head_release_r[HEAD_PTR_W-2:0]];
-  // A later piece's release goes first, and the head waits for a free cycle
-  assign head_release = (head_release_r != head_done_r) && (head_release_r != head_start_r)
-      && !tag_done && !discard_r && !i_event_near;
-  // After a failure of the requester side the reads taken are let go without an answer, once
-  // the walk has stopped reading their lines
-  assign ring_drop = discard_r && (head_release_r != head_push_r) && data_idle && !tag_done;
-  assign release_free = !tag_done && !head_release && !ring_drop;
-
-  // STRANDED READS
-  // A read whose head was released before the requester side failed can still hold later
-  // pieces that the discard stopped the walk from reading, and it has left the ring. Once the
-  // discard is over such a read is let go by a drop release of its head tag, which frees all
-  // of its pinned tags. Its state reaches this stage two cycles after a release, so no pick is
-  // used while a drop from the last three cycles may not be seen yet.
-  logic             strand_pick_valid_r;
-  logic [TAG_W-1:0] strand_pick_r;
-  logic [      1:0] drop_flight_r;
-  logic             strand_flight;
-  logic             strand_drop;
-
-  always_comb begin
-    strand_pick = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
-      if (i_read_stranded[t]) begin
-        strand_pick = TAG_W'(t);
-      end
-    end
-  end
-
-  assign strand_flight = (release_r && release_drop_r) || (drop_flight_r != '0);
-  assign strand_drop = strand_pick_valid_r && !strand_flight && release_free && !take_drop
-      && !discard_r && !i_event_near;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      strand_pick_valid_r <= 1'b0;
-      drop_flight_r       <= '0;
-    end else begin
-      strand_pick_valid_r <= (i_read_stranded != '0);
-      drop_flight_r       <= {drop_flight_r[0], release_r && release_drop_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    strand_pick_r <= strand_pick;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_move) begin
-      head_ring_r[head_push_r[HEAD_PTR_W-2:0]] <= '{
-          answer_only: take_ans_r,
-          value: take_ans_r ? TAG_W'(take_ans_fields_r.cost) : take_desc_r.head_tag
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_push_r    <= '0;
-      head_done_r    <= '0;
-      head_start_r   <= '0;
-      head_release_r <= '0;
-      release_r      <= 1'b0;
-    end else begin
-      head_push_r <= head_push_r + HEAD_PTR_W'(take_move);
-      head_done_r <= discard_r ? head_push_r : head_done_r + HEAD_PTR_W'(head_done);
-      head_start_r <= discard_r ? head_push_r : head_start_r + HEAD_PTR_W'(answer_start);
-      head_release_r <= head_release_r + HEAD_PTR_W'(head_release || ring_drop);
-      release_r      <= tag_done || head_release || (ring_drop && !ring_head.answer_only)
-          || take_drop || strand_drop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tag_done) begin
-      release_tag_r  <= done_tag;
-      release_drop_r <= 1'b0;
-      release_ans_r  <= 1'b0;
-    end else if (head_release || ring_drop) begin
-      release_tag_r  <= ring_head.value;
-      release_drop_r <= ring_drop;
-      release_ans_r  <= ring_head.answer_only;
-    end else if (take_drop) begin
-      release_tag_r  <= take_desc_r.head_tag;
-      release_drop_r <= 1'b1;
-      release_ans_r  <= 1'b0;
-    end else if (strand_drop) begin
-      release_tag_r  <= strand_pick_r;
-      release_drop_r <= 1'b1;
-      release_ans_r  <= 1'b0;
-    end
-  end
-
-  assign o_release_valid = release_r;
-  assign o_release_tag   = release_tag_r;
-  assign o_release_drop  = release_drop_r;
-  assign o_release_ans   = release_ans_r;
+  tnb_npt_emit_heads #(
+      .HEADS(HEADS)
+  ) u_heads (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_push              (take_move),
+      .i_push_ans          (take_ans_r),
+      .i_push_value        (take_ans_r ? TAG_W'(take_ans_fields_r.cost) : take_desc_r.head_tag),
+      .i_push_gen          (take_gen && !take_ans_r),
+      .o_push_slot         (push_slot),
+      .o_room              (head_room),
+      .i_tag_done          (tag_done),
+      .i_head_done         (head_done),
+      .i_done_tag          (done_tag),
+      .i_done_slot         (done_slot),
+      .i_data_idle         (data_idle),
+      .i_fcpl_pop          (i_fcpl_pop),
+      .i_pop_first         (hdr_head.first),
+      .i_pop_ans           (hdr_head.answer_only),
+      .i_pop_gen           (hdr_head.gen),
+      .i_pop_slot          (hdr_head.slot),
+      .i_pop_tag           (hdr_head.head_tag),
+      .i_fcpl_chosen       (i_fcpl_chosen),
+      .i_fcpl_started      (i_fcpl_started),
+      .o_fcpl_recall       (o_fcpl_recall),
+      .o_egress_empty      (heads_egress_empty),
+      .i_take_drop         (take_drop),
+      .i_take_drop_tag     (take_desc_r.head_tag),
+      .o_release_free      (release_free),
+      .i_read_gen          (i_read_gen),
+      .i_read_orphan       (i_read_orphan),
+      .i_read_stranded     (i_read_stranded),
+      .i_discard           (discard_r),
+      .i_event_near        (i_event_near),
+      .o_ring_empty        (ring_empty),
+      .o_commit            (o_commit),
+      .o_commit_tag        (o_commit_tag),
+      .o_answer_started    (o_answer_started),
+      .o_answer_started_tag(o_answer_started_tag),
+      .o_release_valid     (o_release_valid),
+      .o_release_tag       (o_release_tag),
+      .o_release_drop      (o_release_drop),
+      .o_release_ans       (o_release_ans)
+  );
 
   // DISCARD
   // From a failure of the requester side, only the TLP being written into the payload FIFO is
   // finished. Every header not yet popped is dropped here with its beats, after the beats the
-  // egress owes for headers it has popped, which it drops and pops itself.
-  localparam int OWED_W = PLD_COUNT_W + 1;
-
+  // egress owes for headers it has popped, which it drops and pops itself. Headers of a recalled
+  // answer are dropped the same way.
   logic [OWED_W-1:0] owed_r;  // beats of popped headers still in the payload FIFO
-  logic [OWED_W-1:0] drop_beats_r;  // beats of dropped headers still in the payload FIFO
   logic              discard_done;
 
-  assign hdr_drop_full = discard_r && (ready_r != '0);
-  assign hdr_drop_empty = discard_r && (ready_r == '0) && hdr_valid && data_idle;
+  assign hdr_drop_full = discard_r && ready_valid;
+  assign hdr_drop_empty = discard_r && !ready_valid && hdr_valid && data_idle;
   assign cmd_drop = discard_r && cmd_valid && !seq_busy;
-  assign pld_drop = discard_r && (drop_beats_r != '0) && (owed_r == '0);
+  assign pld_drop = (drop_beats_r != '0) && (owed_r == '0);
   assign discard_done = !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid && data_idle
-      && !o_fcpl_pld_valid && !started_valid && (head_release_r == head_push_r)
-      && (drop_beats_r == '0);
+      && !o_fcpl_pld_valid && heads_egress_empty && ring_empty && (drop_beats_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -881,14 +808,14 @@ module tnb_npt_emit
         discard_r <= 1'b0;
       end
       owed_r <= owed_r + (i_fcpl_pop ? OWED_W'(hdr_head.beats) : '0) - OWED_W'(i_fcpl_pld_pop);
-      drop_beats_r <= drop_beats_r + (hdr_drop_full ? OWED_W'(hdr_head.beats) : '0)
+      drop_beats_r <= drop_beats_r + ((hdr_drop_full || hdr_drop_recall) ? head_beats : '0)
           - OWED_W'(pld_drop);
     end
   end
 
   assign o_idle = !take_valid_r && !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid
-      && data_idle && !o_fcpl_pld_valid && !started_valid && (head_release_r == head_push_r)
-      && !discard_r;
+      && data_idle && !o_fcpl_pld_valid && heads_egress_empty && ring_empty && !discard_r
+      && (drop_beats_r == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -973,23 +900,9 @@ module tnb_npt_emit
     o_rd_valid |-> held_r[o_rd_line[LINE_W-1:SLOT_W]]);
 
   // A stranded read's head tag was released once already, and its drop names it again
-  logic strand_release_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      strand_release_r <= 1'b0;
-    end else begin
-      strand_release_r <= strand_drop;
-    end
-  end
-
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid && !o_release_ans && !strand_release_r |-> held_r[o_release_tag]);
-
-  a_stranded_drop_still_stranded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    strand_drop |-> i_read_stranded[strand_pick_r] && i_read_orphan[strand_pick_r]);
+    o_release_valid && !o_release_ans && !o_release_drop |-> held_r[o_release_tag]);
 
   // FIFOs and the output handshake
   a_shown_with_payload :
@@ -998,7 +911,16 @@ module tnb_npt_emit
 
   a_ready_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_r <= hdr_count && hdr_count + hdr_free == HDR_COUNT_W'(HDR_DEPTH));
+    ready_count <= hdr_count && hdr_count + hdr_free == HDR_COUNT_W'(HDR_DEPTH)
+    && ready_count + ready_free == HDR_COUNT_W'(HDR_DEPTH));
+
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_done |-> !ready_full || ready_pop);
+
+  // A completion whose beats were skipped is never shown
+  a_skipped_not_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_valid && !ready_beats && hdr_head.beats != '0 |-> !o_fcpl_valid);
 
   a_shown_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_valid |-> hdr_valid);
@@ -1009,31 +931,9 @@ module tnb_npt_emit
   a_fcpl_pld_pop_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pld_pop |-> owed_beats_now != '0);
 
-  a_started_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_started |-> started_valid);
-
-  a_started_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fcpl_pop |-> !started_full || i_fcpl_started);
-
-  // Head tags pass the walk and the start in the order they were taken
-  a_head_done_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_done && !discard_r |-> head_done_r != head_push_r
-    && (head_ring_r[head_done_r[HEAD_PTR_W-2:0]].answer_only
-    || done_tag == head_ring_r[head_done_r[HEAD_PTR_W-2:0]].value));
-
-  a_answer_start_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer_start && !discard_r |-> head_start_r != head_push_r
-    && started_ans == head_ring_r[head_start_r[HEAD_PTR_W-2:0]].answer_only
-    && (started_ans || started_data[TAG_W-1:0] == head_ring_r[head_start_r[HEAD_PTR_W-2:0]].value));
-
-  a_head_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    HEAD_PTR_W'(head_done_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
-    && HEAD_PTR_W'(head_start_r - head_release_r) <= HEAD_PTR_W'(head_push_r - head_release_r)
-    && HEAD_PTR_W'(head_push_r - head_release_r) <= HEAD_PTR_W'(HEADS));
+  // A recalled answer's header is never popped by the egress
+  a_no_stale_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pop |-> !hdr_stale);
 
   // Answer-only reads and containment
   a_ans_pop_valid :
@@ -1055,9 +955,9 @@ module tnb_npt_emit
     take_move && take_ans_r |-> take_ans_fields_r.read_bytes != '0
     && 13'(take_ans_fields_r.read_addr) + take_ans_fields_r.read_bytes <= 13'd4096);
 
-  a_commit_live_read :
+  a_take_live_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_commit |-> !i_read_orphan[o_commit_tag]);
+    o_take |-> !i_read_orphan[o_take_tag]);
 
   a_nothing_shown_in_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_r |-> !o_fcpl_valid && !take_move);
@@ -1069,14 +969,8 @@ module tnb_npt_emit
   a_no_egress_pop_of_dropped_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pld_drop && i_fcpl_pld_pop));
 
-  a_one_release_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {tag_done, head_release, ring_drop, take_drop}
-  ));
-
   a_fifo_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_count + cmd_free == 2'(CMD_DEPTH) && started_count + started_free == 3'(STARTED_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_count + cmd_free == 2'(CMD_DEPTH));
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module tnb_npt_emit_data
     localparam int SLOT_W      = $clog2(SLOT_LINES),
     localparam int LANE_W      = $clog2(BEAT_DW),
     localparam int COUNT_W     = 3,                     // lines or beats of a completion
+    localparam int RING_W      = 4,                     // head ring slot
     localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1)
 ) (
     input logic i_clk,
@@ -23,7 +24,11 @@ module tnb_npt_emit_data
     input logic [TAG_W-1:0] i_cmd_head_next,  // tag of the second piece
     input logic [SLOT_W-1:0] i_cmd_line,  // first line of the read
     input logic [LANE_W-1:0] i_cmd_shift,  // lane of the read's first DW
+    input logic i_cmd_answer_only,
+    input logic i_cmd_gen,  // answer generation of the head tag at the take
+    input logic [RING_W-1:0] i_cmd_slot,
     input logic i_cmd_hold,  // load no further command
+    input logic [TAGS-1:0] i_read_gen,
     output logic o_cmd_pop,
     output logic o_seq_busy,
     output logic o_idle,  // no completion in the sequencer or stages
@@ -38,7 +43,9 @@ module tnb_npt_emit_data
     output logic o_tag_done,  // a later piece's last line is read
     output logic o_head_done,  // the head tag is no longer read
     output logic [TAG_W-1:0] o_done_tag,
+    output logic [RING_W-1:0] o_done_slot,
     output logic o_cpl_done,  // last beat of a completion pushed
+    output logic o_cpl_done_beats,  // its beats are in the payload FIFO
     output logic o_pld_valid,
     output logic [DATA_W-1:0] o_pld_data,
     input logic i_pld_pop,
@@ -98,6 +105,18 @@ module tnb_npt_emit_data
   logic                    slot_credit;
   logic                    seq_advance;
   logic                    seq_load;
+  logic                    seq_quiet_r;  // completion of a recalled answer, skipped
+  logic                    seq_answer_only_r;
+  logic                    seq_gen_r;
+  logic  [      TAG_W-1:0] seq_head_r;
+  logic  [     RING_W-1:0] seq_ring_r;
+  logic                    cmd_stale;
+  logic                    walk_stale;
+
+  // A recalled answer's completions still in the command FIFO are skipped without a read or a
+  // beat, and the walk of one that is under way reports no more tags
+  assign cmd_stale = !i_cmd_answer_only && (i_cmd_gen != i_read_gen[i_cmd_head_tag]);
+  assign walk_stale = !seq_answer_only_r && (seq_gen_r != i_read_gen[seq_head_r]);
 
   always_comb begin
     if (!i_cmd_data) begin
@@ -178,10 +197,15 @@ module tnb_npt_emit_data
 
   always_ff @(posedge i_clk) begin
     if (seq_load) begin
-      seq_mode_r  <= cmd_mode;
-      seq_count_r <= i_cmd_count;
-      seq_flush_r <= i_cmd_flush;
-      seq_last_r  <= i_cmd_last;
+      seq_mode_r        <= cmd_stale ? MODE_EMPTY : cmd_mode;
+      seq_count_r       <= i_cmd_count;
+      seq_flush_r       <= i_cmd_flush;
+      seq_last_r        <= i_cmd_last;
+      seq_quiet_r       <= cmd_stale;
+      seq_answer_only_r <= i_cmd_answer_only;
+      seq_gen_r         <= i_cmd_gen;
+      seq_head_r        <= i_cmd_head_tag;
+      seq_ring_r        <= i_cmd_slot;
     end
   end
 
@@ -189,7 +213,7 @@ module tnb_npt_emit_data
   // The walk runs across the completions of a read and steps to the next piece after
   // the last line of the current one.
   always_ff @(posedge i_clk) begin
-    if (seq_load && i_cmd_start) begin
+    if (seq_load && i_cmd_start && !cmd_stale) begin
       walk_tag_r   <= i_cmd_head_tag;
       walk_head_r  <= 1'b1;
       walk_last_r  <= i_cmd_head_last_line;
@@ -210,9 +234,10 @@ module tnb_npt_emit_data
   // DONE TAGS
   // Reported in the cycle the last line is read. The parent releases the tag one cycle
   // later, when the line comes out of the buffer.
-  assign o_tag_done  = seq_advance && slot_piece_end && !walk_head_r;
-  assign o_head_done = seq_advance && slot_head_done;
+  assign o_tag_done  = seq_advance && slot_piece_end && !walk_head_r && !walk_stale;
+  assign o_head_done = seq_advance && slot_head_done && !walk_stale;
   assign o_done_tag  = walk_tag_r;
+  assign o_done_slot = seq_ring_r;
 
   // LINE DATA
   // Stage 1 takes the line from the buffer, stage 2 merges it with the line before and
@@ -222,6 +247,8 @@ module tnb_npt_emit_data
   logic              line_use_prev_r;
   logic              line_ones_r;
   logic              line_done_r;
+  logic              line_quiet_r;
+  logic              beat_quiet_r;
   logic [LANE_W-1:0] line_shift_r;
   logic              beat_emit_r;
   logic              beat_use_prev_r;
@@ -251,7 +278,9 @@ module tnb_npt_emit_data
   end
 
   always_ff @(posedge i_clk) begin
+    beat_quiet_r <= line_quiet_r;
     if (seq_advance) begin
+      line_quiet_r    <= seq_quiet_r;
       line_use_prev_r <= slot_use_prev;
       line_ones_r     <= slot_ones;
       line_shift_r    <= slot_shifted ? walk_shift_r : '0;
@@ -278,6 +307,7 @@ module tnb_npt_emit_data
   end
 
   assign o_cpl_done = beat_done_r;
+  assign o_cpl_done_beats = !beat_quiet_r;
   assign o_seq_busy = seq_valid_r;
   assign o_idle = !seq_valid_r && !line_rd_r && !line_emit_r && !line_done_r && !beat_emit_r
       && !beat_done_r;

@@ -28,7 +28,9 @@ module tnb_npt_reads
     input logic [COST_W-1:0] i_ans_cost,
     input logic i_answer_started,
     input logic [TAG_W-1:0] i_answer_started_tag,
-    input logic i_commit,  // answer taken by the emission
+    input logic i_take,  // answer taken by the emission
+    input logic [TAG_W-1:0] i_take_tag,
+    input logic i_commit,  // first completion chosen by the egress
     input logic [TAG_W-1:0] i_commit_tag,
     input logic i_event_near,  // requester side failed
     input logic i_event_far,  // only the completer side failed
@@ -38,6 +40,7 @@ module tnb_npt_reads
     output logic [TAGS-1:0][1:0] o_read_kind,
     output logic [TAGS-1:0] o_read_orphan,
     output logic [TAGS-1:0] o_read_stranded,  // orphaned after the emission took it
+    output logic [TAGS-1:0] o_read_gen,  // answer generation, moved on by a recall
     output logic o_idle,
     output logic o_end_error,  // read of i_checked_head ends
     output logic o_end_expired,  // read of i_expired_head ends
@@ -94,8 +97,13 @@ module tnb_npt_reads
   logic [TAGS-1:0] read_ro_nxt;
   logic [TAGS-1:0] read_started_r;  // first completion taken by the near TX
   logic [TAGS-1:0] read_started_nxt;
-  logic [TAGS-1:0] read_committed_r;  // answer taken by the emission, kind final
+  logic [TAGS-1:0] read_taken_r;  // answer taken by the emission
+  logic [TAGS-1:0] read_taken_nxt;
+  logic [TAGS-1:0] read_committed_r;  // first completion chosen, kind final
   logic [TAGS-1:0] read_committed_nxt;
+  logic [TAGS-1:0] read_gen_r;
+  logic [TAGS-1:0] read_gen_nxt;
+  logic [TAGS-1:0] recall;  // taken answer withdrawn by the event
   logic [TAGS-1:0] read_orphan_r;  // requester side failed, popped without an answer
   logic [TAGS-1:0] read_orphan_nxt;
 
@@ -217,7 +225,9 @@ module tnb_npt_reads
       read_poisoned_nxt[r]  = read_poisoned_r[r];
       read_ro_nxt[r]        = read_ro_r[r];
       read_started_nxt[r]   = read_started_r[r];
+      read_taken_nxt[r]     = read_taken_r[r];
       read_committed_nxt[r] = read_committed_r[r];
+      read_gen_nxt[r]       = read_gen_r[r];
       read_orphan_nxt[r]    = read_orphan_r[r];
 
       if (i_written && (i_written_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
@@ -238,6 +248,7 @@ module tnb_npt_reads
         read_poisoned_nxt[r]  = 1'b0;
         read_ro_nxt[r]        = i_issue_ro;
         read_started_nxt[r]   = 1'b0;
+        read_taken_nxt[r]     = 1'b0;
         read_committed_nxt[r] = 1'b0;
         read_orphan_nxt[r]    = 1'b0;
       end else if (i_add && (i_add_head == TAG_W'(r)) && (read_state_r[r] == READ_WAIT)) begin
@@ -276,14 +287,21 @@ module tnb_npt_reads
         read_started_nxt[r] = 1'b1;
       end
 
+      if (i_take && (i_take_tag == TAG_W'(r))) begin
+        read_taken_nxt[r] = 1'b1;
+      end
+
       if (i_commit && (i_commit_tag == TAG_W'(r))) begin
         read_committed_nxt[r] = 1'b1;
       end
 
       // CONTAINMENT
-      // The event comes last, so a read that completes, ends or is taken by the emission in the
-      // same cycle is judged by the state it has just reached
+      // The event comes last, so a read that completes, ends, is taken by the emission or has its
+      // first completion chosen in the same cycle is judged by the state it has just reached. A
+      // taken answer that is not yet synthesized and whose first completion was not chosen is
+      // recalled: the emission drops what it built, and a new descriptor is pushed.
       o_synth_heads[r] = 1'b0;
+      recall[r] = 1'b0;
       if (i_event_near) begin
         if (read_state_nxt[r] == READ_WAIT) begin
           read_state_nxt[r] = READ_FREE;
@@ -292,9 +310,14 @@ module tnb_npt_reads
         end
       end else if (i_event_far && (read_state_nxt[r] != READ_FREE) && !read_committed_nxt[r]) begin
         o_synth_heads[r] = 1'b1;
+        recall[r] = read_taken_nxt[r] && (read_kind_nxt[r] != ANSWER_SYNTH);
         read_kind_nxt[r] = ANSWER_SYNTH;
-        if (read_state_nxt[r] == READ_WAIT) begin
+        if ((read_state_nxt[r] == READ_WAIT) || recall[r]) begin
           read_state_nxt[r] = READ_DUE;
+        end
+        if (recall[r]) begin
+          read_taken_nxt[r] = 1'b0;
+          read_gen_nxt[r]   = !read_gen_r[r];
         end
       end
       o_live_after[r] = (read_state_nxt[r] != READ_FREE);
@@ -324,10 +347,14 @@ module tnb_npt_reads
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      read_taken_r     <= '0;
       read_committed_r <= '0;
+      read_gen_r       <= '0;
       read_orphan_r    <= '0;
     end else begin
+      read_taken_r     <= read_taken_nxt;
       read_committed_r <= read_committed_nxt;
+      read_gen_r       <= read_gen_nxt;
       read_orphan_r    <= read_orphan_nxt;
     end
   end
@@ -337,12 +364,13 @@ module tnb_npt_reads
       o_open_reads[r] = (read_state_r[r] != READ_FREE);
       o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
       o_read_kind[r] = read_kind_r[r];
-      o_read_stranded[r]  = read_orphan_r[r] && read_committed_r[r]
+      o_read_stranded[r]  = read_orphan_r[r] && read_taken_r[r]
           && (read_state_r[r] == READ_QUEUED);
     end
   end
 
   assign o_read_orphan = read_orphan_r;
+  assign o_read_gen    = read_gen_r;
   assign o_idle        = (o_open_reads == '0);
 
   // UNUSED BITS
@@ -359,6 +387,11 @@ module tnb_npt_reads
     if (!i_rst_n) begin
       pushed_r <= '0;
     end else begin
+      for (int r = 0; r < TAGS; r++) begin
+        if (recall[r]) begin
+          pushed_r[r] <= 1'b0;
+        end
+      end
       if (o_desc_valid) begin
         pushed_r[o_desc.head_tag] <= 1'b1;
       end
@@ -385,8 +418,36 @@ module tnb_npt_reads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_desc_valid |-> !pushed_r[o_desc.head_tag] && read_state_r[o_desc.head_tag] == READ_QUEUED);
 
+  // A release issued before a recall reaches a read that waits for its new descriptor, and is
+  // ignored there
+  logic [TAGS-1:0] recalled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recalled_r <= '0;
+    end else begin
+      for (int r = 0; r < TAGS; r++) begin
+        if (recall[r]) begin
+          recalled_r[r] <= 1'b1;
+        end else if (read_state_r[r] != READ_DUE) begin
+          recalled_r[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
   a_release_answered_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_release_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release |-> o_release_ok || recalled_r[i_release_head]);
+
+  a_recall_taken_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      recall != '0 |-> i_event_far);
+
+  a_take_queued_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take |-> read_state_r[i_take_tag] == READ_QUEUED && !read_taken_r[i_take_tag]
+      && !read_orphan_r[i_take_tag]);
 
   a_answer_started_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -404,10 +465,10 @@ module tnb_npt_reads
   a_one_release_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_release && i_ans_release));
 
-  a_commit_queued_read :
+  a_commit_taken_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit |-> read_state_r[i_commit_tag] == READ_QUEUED && !read_committed_r[i_commit_tag]
-      && !read_orphan_r[i_commit_tag]);
+      i_commit |-> read_state_r[i_commit_tag] == READ_QUEUED && read_taken_r[i_commit_tag]
+      && !read_committed_r[i_commit_tag] && !read_orphan_r[i_commit_tag]);
 
   a_one_event_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_event_near && i_event_far));

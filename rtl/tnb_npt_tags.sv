@@ -35,6 +35,8 @@ module tnb_npt_tags
     input logic i_release_ans,
     input logic i_answer_started,
     input logic [TAG_W-1:0] i_answer_started_tag,
+    input logic i_take,
+    input logic [TAG_W-1:0] i_take_tag,
     input logic i_commit,
     input logic [TAG_W-1:0] i_commit_tag,
     input logic i_event,
@@ -44,6 +46,7 @@ module tnb_npt_tags
     output logic [TAGS-1:0][1:0] o_read_kind,
     output logic [TAGS-1:0] o_read_orphan,
     output logic [TAGS-1:0] o_read_stranded,
+    output logic [TAGS-1:0] o_read_gen,
     output logic o_reads_idle,
     output logic o_cost_release_valid,
     output logic [COST_W-1:0] o_cost_release
@@ -142,7 +145,7 @@ module tnb_npt_tags
 
   // CONTAINMENT EVENT
   // A failed requester side orphans every read. A failed completer side alone gives every read
-  // not yet taken by the emission the synthesized response. A link down or hot reset of the
+  // whose first completion was not yet chosen by the egress the synthesized response. A link down or hot reset of the
   // completer side also frees the outstanding tags, because no completion can follow it.
   logic event_near;
   logic event_far;
@@ -471,6 +474,8 @@ module tnb_npt_tags
       .i_ans_cost          (COST_W'(release_tag_r)),
       .i_answer_started    (i_answer_started),
       .i_answer_started_tag(i_answer_started_tag),
+      .i_take              (i_take),
+      .i_take_tag          (i_take_tag),
       .i_commit            (i_commit),
       .i_commit_tag        (i_commit_tag),
       .i_event_near        (event_near),
@@ -481,6 +486,7 @@ module tnb_npt_tags
       .o_read_kind         (o_read_kind),
       .o_read_orphan       (o_read_orphan),
       .o_read_stranded     (o_read_stranded),
+      .o_read_gen          (o_read_gen),
       .o_idle              (o_reads_idle),
       .o_end_error         (end_a),
       .o_end_expired       (end_b),

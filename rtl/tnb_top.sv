@@ -149,6 +149,8 @@ module tnb_top
   logic [DATA_W-1:0] ab_fcpl_pld_data;
   logic ab_fcpl_pld_pop;
   logic ab_fcpl_started;
+  logic ab_fcpl_chosen;
+  logic ab_fcpl_recall;
   logic ab_cost_release_valid;
   logic [COST_W-1:0] ab_cost_release;
 
@@ -201,6 +203,8 @@ module tnb_top
   logic [DATA_W-1:0] ba_fcpl_pld_data;
   logic ba_fcpl_pld_pop;
   logic ba_fcpl_started;
+  logic ba_fcpl_chosen;
+  logic ba_fcpl_recall;
   logic ba_cost_release_valid;
   logic [COST_W-1:0] ba_cost_release;
 
@@ -666,7 +670,9 @@ module tnb_top
       .o_fcpl_pld_valid    (ab_fcpl_pld_valid),
       .o_fcpl_pld_data     (ab_fcpl_pld_data),
       .i_fcpl_pld_pop      (ab_fcpl_pld_pop),
+      .i_fcpl_chosen       (ab_fcpl_chosen),
       .i_fcpl_started      (ab_fcpl_started),
+      .o_fcpl_recall       (ab_fcpl_recall),
       .o_cost_release_valid(ab_cost_release_valid),
       .o_cost_release      (ab_cost_release),
       .i_event             (cont_event),
@@ -717,7 +723,9 @@ module tnb_top
       .o_fcpl_pld_valid    (ba_fcpl_pld_valid),
       .o_fcpl_pld_data     (ba_fcpl_pld_data),
       .i_fcpl_pld_pop      (ba_fcpl_pld_pop),
+      .i_fcpl_chosen       (ba_fcpl_chosen),
       .i_fcpl_started      (ba_fcpl_started),
+      .o_fcpl_recall       (ba_fcpl_recall),
       .o_cost_release_valid(ba_cost_release_valid),
       .o_cost_release      (ba_cost_release),
       .i_event             (cont_event),
@@ -867,7 +875,9 @@ module tnb_top
       .i_fcpl_pld_valid  (ab_fcpl_pld_valid),
       .i_fcpl_pld_data   (ab_fcpl_pld_data),
       .o_fcpl_pld_pop    (ab_fcpl_pld_pop),
+      .o_fcpl_chosen     (ab_fcpl_chosen),
       .o_fcpl_started    (ab_fcpl_started),
+      .i_fcpl_recall     (ab_fcpl_recall),
       .i_cpl_valid       (a_cpl_valid),
       .i_cpl_tlp         (a_cpl_tlp),
       .o_cpl_pop         (a_cpl_pop),
@@ -944,7 +954,9 @@ module tnb_top
       .i_fcpl_pld_valid  (ba_fcpl_pld_valid),
       .i_fcpl_pld_data   (ba_fcpl_pld_data),
       .o_fcpl_pld_pop    (ba_fcpl_pld_pop),
+      .o_fcpl_chosen     (ba_fcpl_chosen),
       .o_fcpl_started    (ba_fcpl_started),
+      .i_fcpl_recall     (ba_fcpl_recall),
       .i_cpl_valid       (b_cpl_valid),
       .i_cpl_tlp         (b_cpl_tlp),
       .o_cpl_pop         (b_cpl_pop),
