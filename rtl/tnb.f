@@ -9,12 +9,14 @@ rtl/tnb_rx.sv
 rtl/tnb_xlat.sv
 rtl/tnb_ord_queue.sv
 rtl/tnb_ord.sv
+rtl/tnb_npt_pkg.sv
 rtl/tnb_npt_wheel.sv
 rtl/tnb_npt_reads.sv
 rtl/tnb_npt_tags.sv
 rtl/tnb_npt_buf.sv
 rtl/tnb_npt_emit_data.sv
 rtl/tnb_npt_emit_heads.sv
+rtl/tnb_npt_emit_cpl.sv
 rtl/tnb_npt_emit.sv
 rtl/tnb_npt.sv
 rtl/tnb_cont.sv

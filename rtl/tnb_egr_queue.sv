@@ -63,7 +63,7 @@ module tnb_egr_queue
   assign has_data   = fmt_has_data(dw0.fmt);
 
   // TAKE
-  logic     drop;
+  logic drop;
 
   assign take      = i_valid && ready;
   assign o_pop     = take;
@@ -122,9 +122,8 @@ module tnb_egr_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_drop_head);
 `endif
   end else begin : g_fifo
-    logic [STAGED_W-1:0] drop_beats;
-
     logic [ STAGED_W-1:0] staged_r;  // FIFO beats of the staged entries
+    logic [ STAGED_W-1:0] drop_beats;
     logic [ STAGED_W-1:0] staged_nxt;
     logic [ STAGED_W-1:0] staged_kept;
     logic [ STAGED_W-1:0] take_beats;

@@ -1,6 +1,7 @@
 // Emission of the tag tracker, turning eligible answer descriptors into completions for the requester.
 module tnb_npt_emit
   import tnb_pkg::*;
+  import tnb_npt_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -48,102 +49,16 @@ module tnb_npt_emit
     output logic o_idle
 );
 
-  localparam int LANE_W = $clog2(BEAT_DW);
-  localparam int SLOT_W = $clog2(SLOT_LINES);
-  localparam int ADDR_W = 13;  // byte address in the 4 KB page, with the end of a read at 4096
   localparam int CONTEXT_W = 64;
   localparam int CMD_DEPTH = 2;
   localparam int HDR_DEPTH = 8;
   localparam int PLD_DEPTH = 8;
   localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1);
   localparam int HDR_COUNT_W = $clog2(HDR_DEPTH + 1);
-  localparam int HEADS = 16;  // answers taken whose head tag is not yet released
-  localparam int RING_W = $clog2(HEADS);
-  localparam int SLOT_COUNT_W = 3;  // lines or beats of one completion, 1..4
   localparam int OWED_W = PLD_COUNT_W + 1;
-
-  // TYPES
-  // Read fields kept per tag, meaningful for the first piece of a read
-  typedef struct packed {
-    logic [15:0] requester_id;
-    logic [9:0]  tag;
-    logic [2:0]  tc;
-    logic        ido;
-    logic        ro;
-    logic        ns;
-    logic [11:0] read_addr;
-    logic [12:0] read_bytes;
-  } context_t;
-
-  // Answer being split into completions
-  typedef struct packed {
-    logic              from_buffer;     // data read from the buffer
-    logic              has_data;        // CplD, from the buffer or all ones
-    logic              ep;
-    logic [2:0]        status;
-    logic              mps256;
-    logic [15:0]       completer_id;
-    logic [15:0]       requester_id;
-    logic [9:0]        tag;
-    logic [2:0]        tc;
-    logic              ido;
-    logic              ro;
-    logic              ns;
-    logic [TAG_W-1:0]  head_tag;
-    logic [SLOT_W-1:0] head_last_line;  // last line of the first piece in its slot
-    logic [TAG_W-1:0]  head_next;       // tag of the second piece
-    logic [ADDR_W-1:0] end_addr;        // byte after the read
-    logic [ADDR_W-1:0] last_addr;       // last byte of the read
-    logic              answer_only;
-    logic              gen;             // answer generation of the head tag at the take
-    logic [RING_W-1:0] slot;            // head ring slot
-  } read_t;
-
-  // Payload plan of one completion for the data side
-  typedef struct packed {
-    logic                    buffer;          // payload read from the buffer
-    logic                    data;            // completion with payload
-    logic [SLOT_COUNT_W-1:0] count;           // lines read, or beats of all-ones data
-    logic                    flush;           // the last beat needs a slot of its own
-    logic                    start;           // first completion of the read
-    logic                    last;            // last completion of the read
-    logic [TAG_W-1:0]        head_tag;
-    logic [SLOT_W-1:0]       head_last_line;
-    logic [TAG_W-1:0]        head_next;
-    logic [SLOT_W-1:0]       line;            // first line of the read in its slot
-    logic [LANE_W-1:0]       shift;           // lane of the read's first DW
-    logic                    answer_only;
-    logic                    gen;
-    logic [RING_W-1:0]       slot;
-  } seq_cmd_t;
-
-  typedef struct packed {
-    logic [2:0][31:0]   hdr;          // DW0 in the low bits
-    logic [BEATS_W-1:0] beats;
-    logic [BEAT_DW-1:0] last_dw;
-    logic               first;        // first completion of its answer
-    logic               answer_only;
-    logic               gen;
-    logic [RING_W-1:0]  slot;
-    logic [TAG_W-1:0]   head_tag;
-  } hdr_entry_t;
-
-  // Answer-only read, with the fields its synthesized response needs
-  typedef struct packed {
-    logic [15:0]       requester_id;
-    logic [9:0]        tag;
-    logic [2:0]        tc;
-    logic              ido;
-    logic              ro;
-    logic              ns;
-    logic [11:0]       read_addr;
-    logic [12:0]       read_bytes;
-    logic [COST_W-1:0] cost;
-  } ans_t;
 
   localparam int CMD_W = $bits(seq_cmd_t);
   localparam int HDR_ENTRY_W = $bits(hdr_entry_t);
-
   // Only the ID and the payload size of the configuration state are used
   logic unused_cfg;
 
@@ -245,31 +160,14 @@ module tnb_npt_emit
   assign unused_context = ^context_rdata[CONTEXT_W-1:$bits(context_t)];
 
   // ANSWER-ONLY READS
-  // Bytes below the first enabled byte, and above the last one (0 when none is enabled)
-  function automatic logic [1:0] skip_below(input logic [2:0] be_low);
-    return be_low[0] ? 2'd0 : be_low[1] ? 2'd1 : be_low[2] ? 2'd2 : 2'd3;
-  endfunction
-
-  function automatic logic [1:0] skip_above(input logic [3:0] be);
-    return be[3] ? 2'd0 : be[2] ? 2'd1 : be[1] ? 2'd2 : be[0] ? 2'd3 : 2'd0;
-  endfunction
-
-  function automatic logic [1:0] first_byte(input logic [3:0] be);
-    return (be == 4'h0) ? 2'd0 : skip_below(be[2:0]);
-  endfunction
-
-  ans_t        ans_in;
-  logic [10:0] ans_dws;
-  logic [ 3:0] ans_end_be;
+  ans_t ans_in;
 
   // Only the fields of the response are used
-  logic        unused_ans;
+  logic unused_ans;
 
   assign unused_ans = ^{i_ans_desc.answer_only, i_ans_desc.address[63:12], i_ans_desc.stamp};
 
   always_comb begin
-    ans_dws = (i_ans_desc.length == '0) ? 11'd1024 : {1'b0, i_ans_desc.length};
-    ans_end_be = (i_ans_desc.length == LENGTH_W'(1)) ? i_ans_desc.first_be : i_ans_desc.last_be;
     ans_in.requester_id = i_ans_desc.requester_id;
     ans_in.tag = i_ans_desc.tag;
     ans_in.tc = i_ans_desc.tc;
@@ -277,8 +175,7 @@ module tnb_npt_emit
     ans_in.ro = i_ans_desc.ro;
     ans_in.ns = i_ans_desc.ns;
     ans_in.read_addr = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
-    ans_in.read_bytes = {ans_dws, 2'b00} - 13'(skip_below(i_ans_desc.first_be[2:0])) -
-        13'(skip_above(ans_end_be));
+    ans_in.read_bytes = read_bytes(i_ans_desc.length, i_ans_desc.first_be, i_ans_desc.last_be);
     ans_in.cost = i_ans_desc.cost;
   end
 
@@ -291,27 +188,27 @@ module tnb_npt_emit
   // answered ahead of the ones that the freed budget lets in later, as the containment bound
   // needs. The answer kind and the generation are read from the read state when the answer
   // moves on. An event can still recall the answer until its first completion is chosen.
-  logic      take_valid_r;
-  cpl_desc_t take_desc_r;
-  logic      take_ans_r;  // the stage holds an answer-only read
-  ans_t      take_ans_fields_r;
-  logic      take_all_ones_r;
-  logic      take_orphan;
-  answer_e   take_kind;
-  logic      take_gen;
-  logic      take_move;
-  logic      take_drop;
-  logic      take_hold;
-  logic      pick_ans;
-  logic      read_valid_r;
-  logic      plan_free;
-  logic      head_room;
-  logic      discard_r;
-  logic      release_free;
-  logic [RING_W-1:0] push_slot;
+  logic                   take_valid_r;
+  cpl_desc_t              take_desc_r;
+  logic                   take_ans_r;  // the stage holds an answer-only read
+  ans_t                   take_ans_fields_r;
+  logic                   take_all_ones_r;
+  logic                   take_orphan;
+  answer_e                take_kind;
+  logic                   take_gen;
+  logic                   take_move;
+  logic                   take_drop;
+  logic                   take_hold;
+  logic                   pick_ans;
+  logic                   read_valid_r;
+  logic                   plan_free;
+  logic                   head_room;
+  logic                   discard_r;
+  logic                   release_free;
+  logic      [RING_W-1:0] push_slot;
 
   // Ordering fields are used by ord only
-  logic      unused_head;
+  logic                   unused_head;
 
   assign unused_head = ^{i_head.bypass, i_head.stamp, i_head.kind, take_desc_r.bypass,
                          take_desc_r.stamp, take_desc_r.kind};
@@ -431,8 +328,8 @@ module tnb_npt_emit
   logic read_stale;
 
   assign read_stale = !read_r.answer_only && (read_r.gen != i_read_gen[read_r.head_tag]);
-  assign plan_move = read_valid_r && cpl_take && !read_stale;
-  assign plan_free = !read_valid_r || (plan_move && plan_last) || read_stale;
+  assign plan_move  = read_valid_r && cpl_take && !read_stale;
+  assign plan_free  = !read_valid_r || (plan_move && plan_last) || read_stale;
 
   // A failed requester side ends the split at once
   always_ff @(posedge i_clk) begin
@@ -458,127 +355,31 @@ module tnb_npt_emit
     end
   end
 
-  // COMPLETION ARITHMETIC
-  // Every completion but the first starts on an MPS boundary, so its Lower Address is
-  // zero and its lanes need no rotation.
-  logic                            cpl_valid_r;
-  read_t                           cpl_read_r;
-  logic         [      ADDR_W-1:0] cpl_addr_r;
-  logic                            cpl_first_r;
-  logic                            cpl_last_r;
-  logic                            cpl_push;
-  logic                            hdr_full;
-  logic                            cmd_full;
+  // COMPLETION
+  logic       cpl_valid;
+  logic       cpl_push;
+  logic       hdr_full;
+  logic       cmd_full;
+  hdr_entry_t hdr_in;
+  seq_cmd_t   cmd_in;
 
-  logic         [             5:0] cpl_lo_dw;  // first and last DW inside the MPS block
-  logic         [             5:0] cpl_hi_dw;
-  logic         [             6:0] cpl_length;
-  logic         [             1:0] cpl_lo_line;
-  logic         [             1:0] cpl_hi_line;
-  logic         [SLOT_COUNT_W-1:0] cpl_lines;
-  logic         [SLOT_COUNT_W-1:0] cpl_beats;
-  logic         [      LANE_W-1:0] cpl_shift;
-  logic         [      ADDR_W-1:0] cpl_byte_count;
-  logic         [     BEAT_DW-1:0] cpl_last_dw;
-  tlp_dw0_t                        cpl_dw0;
-  tlp_cpl_dw1_t                    cpl_dw1;
-  tlp_cpl_dw2_t                    cpl_dw2;
-  hdr_entry_t                      hdr_in;
-  seq_cmd_t                        cmd_in;
-
-  assign cpl_push = cpl_valid_r && !hdr_full && !cmd_full;
-  assign cpl_take = !cpl_valid_r || cpl_push;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpl_valid_r <= 1'b0;
-    end else if (i_event_near) begin
-      cpl_valid_r <= 1'b0;
-    end else if (cpl_take) begin
-      cpl_valid_r <= plan_move;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (plan_move) begin
-      cpl_read_r  <= read_r;
-      cpl_addr_r  <= plan_addr_r;
-      cpl_first_r <= plan_first_r;
-      cpl_last_r  <= plan_last;
-    end
-  end
-
-  always_comb begin
-    if (cpl_read_r.mps256) begin
-      cpl_lo_dw   = cpl_first_r ? cpl_addr_r[7:2] : 6'd0;
-      cpl_hi_dw   = cpl_last_r ? cpl_read_r.last_addr[7:2] : 6'd63;
-      cpl_lo_line = cpl_first_r ? cpl_addr_r[7:6] : 2'd0;
-      cpl_hi_line = cpl_last_r ? cpl_read_r.last_addr[7:6] : 2'd3;
-    end else begin
-      cpl_lo_dw   = cpl_first_r ? {1'b0, cpl_addr_r[6:2]} : 6'd0;
-      cpl_hi_dw   = cpl_last_r ? {1'b0, cpl_read_r.last_addr[6:2]} : 6'd31;
-      cpl_lo_line = cpl_first_r ? {1'b0, cpl_addr_r[6]} : 2'd0;
-      cpl_hi_line = cpl_last_r ? {1'b0, cpl_read_r.last_addr[6]} : 2'd1;
-    end
-
-    cpl_length     = {1'b0, cpl_hi_dw} - {1'b0, cpl_lo_dw} + 7'd1;
-    cpl_lines      = {1'b0, cpl_hi_line} - {1'b0, cpl_lo_line} + 3'd1;
-    cpl_beats      = cpl_length[6:4] + SLOT_COUNT_W'(cpl_length[3:0] != '0);
-    cpl_last_dw    = (cpl_length[3:0] == '0) ? '1 : ~({BEAT_DW{1'b1}} << cpl_length[3:0]);
-    cpl_shift      = cpl_first_r ? cpl_addr_r[5:2] : '0;
-    cpl_byte_count = cpl_read_r.end_addr - cpl_addr_r;
-  end
-
-  // HEADER
-  always_comb begin
-    cpl_dw0               = '0;
-    cpl_dw0.fmt           = cpl_read_r.has_data ? FMT_3DW_DATA : FMT_3DW;
-    cpl_dw0.kind          = TYPE_CPL;
-    cpl_dw0.tag9          = cpl_read_r.tag[9];
-    cpl_dw0.tc            = cpl_read_r.tc;
-    cpl_dw0.tag8          = cpl_read_r.tag[8];
-    cpl_dw0.ido           = cpl_read_r.ido;
-    cpl_dw0.ep            = cpl_read_r.ep;
-    cpl_dw0.ro            = cpl_read_r.ro;
-    cpl_dw0.ns            = cpl_read_r.ns;
-    cpl_dw0.length        = cpl_read_r.has_data ? LENGTH_W'(cpl_length) : '0;
-
-    cpl_dw1               = '0;
-    cpl_dw1.completer_id  = cpl_read_r.completer_id;
-    cpl_dw1.status        = cpl_read_r.status;
-    cpl_dw1.byte_count    = cpl_byte_count[11:0];  // 4096 is sent as 0
-
-    cpl_dw2               = '0;
-    cpl_dw2.requester_id  = cpl_read_r.requester_id;
-    cpl_dw2.tag           = cpl_read_r.tag[7:0];
-    cpl_dw2.lower_address = cpl_addr_r[6:0];
-
-    hdr_in                = '0;
-    hdr_in.hdr            = {cpl_dw2, cpl_dw1, cpl_dw0};
-    hdr_in.beats          = cpl_read_r.has_data ? BEATS_W'(cpl_beats) : '0;
-    hdr_in.last_dw        = cpl_read_r.has_data ? cpl_last_dw : '0;
-    hdr_in.first          = cpl_first_r;
-    hdr_in.answer_only    = cpl_read_r.answer_only;
-    hdr_in.gen            = cpl_read_r.gen;
-    hdr_in.slot           = cpl_read_r.slot;
-    hdr_in.head_tag       = cpl_read_r.head_tag;
-
-    cmd_in                = '0;
-    cmd_in.buffer         = cpl_read_r.from_buffer;
-    cmd_in.data           = cpl_read_r.has_data;
-    cmd_in.count          = cpl_read_r.from_buffer ? cpl_lines : cpl_beats;
-    cmd_in.flush          = (cpl_shift != '0) && (cpl_beats == cpl_lines) && (cpl_lines != 3'd1);
-    cmd_in.start          = cpl_first_r;
-    cmd_in.last           = cpl_last_r;
-    cmd_in.head_tag       = cpl_read_r.head_tag;
-    cmd_in.head_last_line = cpl_read_r.head_last_line;
-    cmd_in.head_next      = cpl_read_r.head_next;
-    cmd_in.line           = cpl_addr_r[8:6];
-    cmd_in.shift          = cpl_shift;
-    cmd_in.answer_only    = cpl_read_r.answer_only;
-    cmd_in.gen            = cpl_read_r.gen;
-    cmd_in.slot           = cpl_read_r.slot;
-  end
+  tnb_npt_emit_cpl u_cpl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_plan_move (plan_move),
+      .i_read      (read_r),
+      .i_plan_addr (plan_addr_r),
+      .i_plan_first(plan_first_r),
+      .i_plan_last (plan_last),
+      .i_event_near(i_event_near),
+      .i_hdr_full  (hdr_full),
+      .i_cmd_full  (cmd_full),
+      .o_take      (cpl_take),
+      .o_push      (cpl_push),
+      .o_valid     (cpl_valid),
+      .o_hdr       (hdr_in),
+      .o_cmd       (cmd_in)
+  );
 
   // HEADER AND COMMAND FIFOS
   // A header waits in its FIFO until its last payload beat is in the payload FIFO.
@@ -793,7 +594,7 @@ module tnb_npt_emit
   assign hdr_drop_empty = discard_r && !ready_valid && hdr_valid && data_idle;
   assign cmd_drop = discard_r && cmd_valid && !seq_busy;
   assign pld_drop = (drop_beats_r != '0) && (owed_r == '0);
-  assign discard_done = !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid && data_idle
+  assign discard_done = !read_valid_r && !cpl_valid && !cmd_valid && !hdr_valid && data_idle
       && !o_fcpl_pld_valid && heads_egress_empty && ring_empty && (drop_beats_r == '0);
 
   always_ff @(posedge i_clk) begin
@@ -813,7 +614,7 @@ module tnb_npt_emit
     end
   end
 
-  assign o_idle = !take_valid_r && !read_valid_r && !cpl_valid_r && !cmd_valid && !hdr_valid
+  assign o_idle = !take_valid_r && !read_valid_r && !cpl_valid && !cmd_valid && !hdr_valid
       && data_idle && !o_fcpl_pld_valid && heads_egress_empty && ring_empty && !discard_r
       && (drop_beats_r == '0);
 
@@ -821,11 +622,8 @@ module tnb_npt_emit
 `ifndef SYNTHESIS
   logic [OWED_W-1:0] owed_beats_now;
   logic [  TAGS-1:0] held_r;  // issued and not yet released by the emission
-  logic [ADDR_W-1:0] next_byte_count_r;  // Byte Count the next completion of the answer must carry
-  logic [ADDR_W-1:0] cpl_delivered;
 
   assign owed_beats_now = owed_r + (i_fcpl_pop ? OWED_W'(hdr_head.beats) : '0);
-  assign cpl_delivered  = ADDR_W'({cpl_length, 2'b00}) - ADDR_W'(cpl_addr_r[1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -837,12 +635,6 @@ module tnb_npt_emit
       if (i_issue_valid) begin
         held_r[i_issue_tag] <= 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cpl_push) begin
-      next_byte_count_r <= cpl_byte_count - cpl_delivered;
     end
   end
 
@@ -868,31 +660,6 @@ module tnb_npt_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_move && !take_ans_r |-> context_row.read_bytes != '0
     && 13'(context_row.read_addr) + context_row.read_bytes <= 13'd4096);
-
-  a_length_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cpl_push && cpl_read_r.has_data |-> cpl_length != '0
-    && cpl_length <= (cpl_read_r.mps256 ? 7'd64 : 7'd32));
-
-  a_byte_count_covers_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cpl_push && cpl_read_r.has_data |-> (cpl_last_r
-    ? cpl_delivered >= cpl_byte_count && cpl_delivered - cpl_byte_count <= 13'd3
-    : cpl_delivered < cpl_byte_count));
-
-  a_byte_count_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cpl_push && !cpl_first_r |-> cpl_byte_count == next_byte_count_r && cpl_addr_r[6:0] == '0);
-
-  a_one_cpl_without_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cpl_push && !cpl_read_r.has_data |-> cpl_first_r && cpl_last_r);
-
-  a_slots_cover_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cpl_push && cpl_read_r.from_buffer |-> (cpl_shift == '0
-    ? cpl_lines == cpl_beats
-    : cpl_lines == cpl_beats || cpl_lines == cpl_beats + 1'b1));
 
   // Buffer reads and releases
   a_rd_of_held_tag :
@@ -956,8 +723,7 @@ module tnb_npt_emit
     && 13'(take_ans_fields_r.read_addr) + take_ans_fields_r.read_bytes <= 13'd4096);
 
   a_take_live_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_take |-> !i_read_orphan[o_take_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_read_orphan[o_take_tag]);
 
   a_nothing_shown_in_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_r |-> !o_fcpl_valid && !take_move);

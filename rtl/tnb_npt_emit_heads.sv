@@ -2,7 +2,7 @@
 module tnb_npt_emit_heads
   import tnb_pkg::*;
 #(
-    parameter  int HEADS  = 16,              // answers taken whose head tag is not yet released
+    parameter  int HEADS  = 16,            // answers taken whose head tag is not yet released
     localparam int RING_W = $clog2(HEADS)
 ) (
     input logic i_clk,
@@ -137,14 +137,12 @@ module tnb_npt_emit_heads
     // The flag is for the head of the next cycle, so the egress never grants a recalled header.
     // Each candidate is checked before the pop selects one.
     if (!staged_head_valid_r || staged_pop) begin
-      recall_nxt = staged_spare_valid_r ? stale(
-          i_read_gen, staged_spare_r.answer_only, staged_spare_r.gen, staged_spare_r.head_tag
-      ) : i_fcpl_pop && stale(
-          i_read_gen, i_pop_ans, i_pop_gen, i_pop_tag
-      );
+      recall_nxt = staged_spare_valid_r ? stale(i_read_gen, staged_spare_r.answer_only,
+                                                staged_spare_r.gen, staged_spare_r.head_tag) :
+          i_fcpl_pop && stale(i_read_gen, i_pop_ans, i_pop_gen, i_pop_tag);
     end else begin
-      recall_nxt = stale(i_read_gen, staged_head_r.answer_only, staged_head_r.gen,
-                         staged_head_r.head_tag);
+      recall_nxt =
+          stale(i_read_gen, staged_head_r.answer_only, staged_head_r.gen, staged_head_r.head_tag);
     end
     recall_nxt = recall_nxt && staged_head_valid_nxt && !i_discard && !i_event_near;
   end
@@ -226,26 +224,26 @@ module tnb_npt_emit_heads
   // TX, so that the started report always names a read still held. Both are flagged per ring
   // slot. A recalled answer leaves the ring without a release, because its read has a new answer
   // on the way. An answer-only read has a ring entry too, and its release carries its cost.
-  ring_t                ring_r         [HEADS];
-  logic  [ HEADS-1:0]   done_r;
-  logic  [ HEADS-1:0]   started_r;
-  ring_t                ring_head;
-  logic  [RING_W-1:0]   head_slot;
-  logic  [ PTR_W-1:0]   head_push_r;
-  logic  [ PTR_W-1:0]   head_release_r;
-  logic                 ring_valid;
-  logic                 ring_stale;
-  logic                 head_release;
-  logic                 ring_drop;
-  logic                 ring_skip;
-  logic                 release_r;
-  logic                 release_drop_r;
-  logic                 release_ans_r;
-  logic  [ TAG_W-1:0]   release_tag_r;
-  logic                 tag_done;
-  logic                 take_drop;
-  logic                 strand_drop;
-  logic  [ TAG_W-1:0]   strand_pick_r;
+  ring_t              ring_r         [HEADS];
+  logic  [ HEADS-1:0] done_r;
+  logic  [ HEADS-1:0] started_r;
+  ring_t              ring_head;
+  logic  [RING_W-1:0] head_slot;
+  logic  [ PTR_W-1:0] head_push_r;
+  logic  [ PTR_W-1:0] head_release_r;
+  logic               ring_valid;
+  logic               ring_stale;
+  logic               head_release;
+  logic               ring_drop;
+  logic               ring_skip;
+  logic               release_r;
+  logic               release_drop_r;
+  logic               release_ans_r;
+  logic  [ TAG_W-1:0] release_tag_r;
+  logic               tag_done;
+  logic               take_drop;
+  logic               strand_drop;
+  logic  [ TAG_W-1:0] strand_pick_r;
 
   assign tag_done = i_tag_done;
   assign take_drop = i_take_drop;
@@ -268,7 +266,11 @@ module tnb_npt_emit_heads
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      ring_r[head_push_r[RING_W-1:0]] <= '{answer_only: i_push_ans, gen: i_push_gen, value: i_push_value};
+      ring_r[head_push_r[RING_W-1:0]] <= '{
+          answer_only: i_push_ans,
+          gen: i_push_gen,
+          value: i_push_value
+      };
     end
   end
 
@@ -335,7 +337,7 @@ module tnb_npt_emit_heads
       head_release_r <= '0;
       release_r      <= 1'b0;
     end else begin
-      head_push_r    <= head_push_r + PTR_W'(i_push);
+      head_push_r <= head_push_r + PTR_W'(i_push);
       head_release_r <= head_release_r + PTR_W'(head_release || ring_drop || ring_skip);
       release_r      <= tag_done || head_release
           || (ring_drop && !ring_head.answer_only && !ring_stale) || take_drop || strand_drop;
@@ -424,8 +426,7 @@ module tnb_npt_emit_heads
 
   // A recalled answer never starts
   a_recalled_never_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_skip |-> !started_r[head_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_skip |-> !started_r[head_slot]);
 
   a_one_release_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -364,8 +364,7 @@ module tnb_npt_reads
       o_open_reads[r] = (read_state_r[r] != READ_FREE);
       o_answered_reads[r] = (read_state_r[r] inside {READ_DUE, READ_QUEUED});
       o_read_kind[r] = read_kind_r[r];
-      o_read_stranded[r]  = read_orphan_r[r] && read_taken_r[r]
-          && (read_state_r[r] == READ_QUEUED);
+      o_read_stranded[r] = read_orphan_r[r] && read_taken_r[r] && (read_state_r[r] == READ_QUEUED);
     end
   end
 
@@ -441,8 +440,7 @@ module tnb_npt_reads
       i_release |-> o_release_ok || recalled_r[i_release_head]);
 
   a_recall_taken_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      recall != '0 |-> i_event_far);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recall != '0 |-> i_event_far);
 
   a_take_queued_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
