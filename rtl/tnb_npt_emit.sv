@@ -395,7 +395,7 @@ module tnb_npt_emit
   logic                                 cmd_drop;
   logic                                 hdr_drop_full;
   logic                                 hdr_drop_empty;
-  logic                                 hdr_drop_recall;
+  logic                                 hdr_recall;
   logic                                 ready_pop;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_free;
@@ -502,6 +502,7 @@ module tnb_npt_emit
   logic [HDR_COUNT_W-1:0] ready_count;
   logic [HDR_COUNT_W-1:0] ready_free;
   logic                   hdr_stale;
+  logic                   hdr_shown;
   logic [     OWED_W-1:0] drop_beats_r;  // beats of dropped headers still in the payload FIFO
   logic [     OWED_W-1:0] head_beats;  // beats of the head header in the payload FIFO
 
@@ -521,16 +522,17 @@ module tnb_npt_emit
       .o_free (ready_free)
   );
 
-  assign hdr_stale = !hdr_head.answer_only && (hdr_head.gen != i_read_gen[hdr_head.head_tag]);
-  assign hdr_drop_recall = ready_valid && hdr_stale && !discard_r && !i_event_near;
-  assign ready_pop = i_fcpl_pop || hdr_drop_full || hdr_drop_recall;
-  assign head_beats = ready_beats ? OWED_W'(hdr_head.beats) : '0;
+  assign hdr_stale      = !hdr_head.answer_only && (hdr_head.gen != i_read_gen[hdr_head.head_tag]);
+  assign hdr_recall     = ready_valid && hdr_stale && !discard_r && !i_event_near;
+  assign ready_pop      = i_fcpl_pop || hdr_drop_full || hdr_recall;
+  assign head_beats     = ready_beats ? OWED_W'(hdr_head.beats) : '0;
 
   // A header behind dropped beats waits until they are popped, so the egress never takes them
-  assign o_fcpl_valid = ready_valid && !hdr_stale && (drop_beats_r == '0) && !discard_r
-      && !i_event_near;
-  assign o_fcpl_hdr = {32'h0, hdr_head.hdr};
-  assign o_fcpl_beats = hdr_head.beats;
+  assign hdr_shown      = ready_valid && !hdr_stale && (drop_beats_r == '0) && !discard_r;
+
+  assign o_fcpl_valid   = hdr_shown && !i_event_near;
+  assign o_fcpl_hdr     = {32'h0, hdr_head.hdr};
+  assign o_fcpl_beats   = hdr_head.beats;
   assign o_fcpl_last_dw = hdr_head.last_dw;
 
   // HEADS AND RELEASES
@@ -609,7 +611,7 @@ module tnb_npt_emit
         discard_r <= 1'b0;
       end
       owed_r <= owed_r + (i_fcpl_pop ? OWED_W'(hdr_head.beats) : '0) - OWED_W'(i_fcpl_pld_pop);
-      drop_beats_r <= drop_beats_r + ((hdr_drop_full || hdr_drop_recall) ? head_beats : '0)
+      drop_beats_r <= drop_beats_r + ((hdr_drop_full || hdr_recall) ? head_beats : '0)
           - OWED_W'(pld_drop);
     end
   end

@@ -43,11 +43,15 @@ module tnb_npt_emit_cpl
   tlp_dw0_t                        cpl_dw0;
   tlp_cpl_dw1_t                    cpl_dw1;
   tlp_cpl_dw2_t                    cpl_dw2;
+  hdr_entry_t                      hdr_in;
+  seq_cmd_t                        cmd_in;
 
   assign cpl_push = cpl_valid_r && !i_hdr_full && !i_cmd_full;
   assign o_take   = !cpl_valid_r || cpl_push;
   assign o_push   = cpl_push;
   assign o_valid  = cpl_valid_r;
+  assign o_hdr    = hdr_in;
+  assign o_cmd    = cmd_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,31 +117,31 @@ module tnb_npt_emit_cpl
     cpl_dw2.tag           = cpl_read_r.tag[7:0];
     cpl_dw2.lower_address = cpl_addr_r[6:0];
 
-    o_hdr                 = '0;
-    o_hdr.hdr             = {cpl_dw2, cpl_dw1, cpl_dw0};
-    o_hdr.beats           = cpl_read_r.has_data ? BEATS_W'(cpl_beats) : '0;
-    o_hdr.last_dw         = cpl_read_r.has_data ? cpl_last_dw : '0;
-    o_hdr.first           = cpl_first_r;
-    o_hdr.answer_only     = cpl_read_r.answer_only;
-    o_hdr.gen             = cpl_read_r.gen;
-    o_hdr.slot            = cpl_read_r.slot;
-    o_hdr.head_tag        = cpl_read_r.head_tag;
+    hdr_in                = '0;
+    hdr_in.hdr            = {cpl_dw2, cpl_dw1, cpl_dw0};
+    hdr_in.beats          = cpl_read_r.has_data ? BEATS_W'(cpl_beats) : '0;
+    hdr_in.last_dw        = cpl_read_r.has_data ? cpl_last_dw : '0;
+    hdr_in.first          = cpl_first_r;
+    hdr_in.answer_only    = cpl_read_r.answer_only;
+    hdr_in.gen            = cpl_read_r.gen;
+    hdr_in.slot           = cpl_read_r.slot;
+    hdr_in.head_tag       = cpl_read_r.head_tag;
 
-    o_cmd                 = '0;
-    o_cmd.buffer          = cpl_read_r.from_buffer;
-    o_cmd.data            = cpl_read_r.has_data;
-    o_cmd.count           = cpl_read_r.from_buffer ? cpl_lines : cpl_beats;
-    o_cmd.flush           = (cpl_shift != '0) && (cpl_beats == cpl_lines) && (cpl_lines != 3'd1);
-    o_cmd.start           = cpl_first_r;
-    o_cmd.last            = cpl_last_r;
-    o_cmd.head_tag        = cpl_read_r.head_tag;
-    o_cmd.head_last_line  = cpl_read_r.head_last_line;
-    o_cmd.head_next       = cpl_read_r.head_next;
-    o_cmd.line            = cpl_addr_r[8:6];
-    o_cmd.shift           = cpl_shift;
-    o_cmd.answer_only     = cpl_read_r.answer_only;
-    o_cmd.gen             = cpl_read_r.gen;
-    o_cmd.slot            = cpl_read_r.slot;
+    cmd_in                = '0;
+    cmd_in.buffer         = cpl_read_r.from_buffer;
+    cmd_in.data           = cpl_read_r.has_data;
+    cmd_in.count          = cpl_read_r.from_buffer ? cpl_lines : cpl_beats;
+    cmd_in.flush          = (cpl_shift != '0) && (cpl_beats == cpl_lines) && (cpl_lines != 3'd1);
+    cmd_in.start          = cpl_first_r;
+    cmd_in.last           = cpl_last_r;
+    cmd_in.head_tag       = cpl_read_r.head_tag;
+    cmd_in.head_last_line = cpl_read_r.head_last_line;
+    cmd_in.head_next      = cpl_read_r.head_next;
+    cmd_in.line           = cpl_addr_r[8:6];
+    cmd_in.shift          = cpl_shift;
+    cmd_in.answer_only    = cpl_read_r.answer_only;
+    cmd_in.gen            = cpl_read_r.gen;
+    cmd_in.slot           = cpl_read_r.slot;
   end
 
   // ASSERTIONS
