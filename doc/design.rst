@@ -212,13 +212,15 @@ Tag tracker
 - ``tnb_npt_buf``: the completion buffer (four banks, each two ``fakeram7_256x256`` through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
 - ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 128), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
 
-The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, the prescaler and the timer wheels in ``tnb_npt_wheel``, and the emission's line walk and payload FIFO in ``tnb_npt_emit_data`` under ``tnb_npt_emit``.
+The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, and the prescaler and the timer wheels in ``tnb_npt_wheel``. Under ``tnb_npt_emit`` sit the completion stage (``tnb_npt_emit_cpl``), the line walk and payload FIFO (``tnb_npt_emit_data``), and the head ring with the started headers and the release port (``tnb_npt_emit_heads``). The types they share are in ``tnb_npt_pkg``.
 
 A bank conflict between a fill write and an emission read stalls the emission read for that cycle. The write has priority because completions are never refused on RX and there is no input FIFO in front of the buffer. This differs from the plan, which stalls the write side, and does not change any property of the tag pipeline model, where the stall only delays one of the two.
 
 There are two timer wheels, because T is read when a piece's header is taken. A new T is loaded into a wheel that holds no piece, and pieces move to it. While both wheels hold pieces with other values, new pieces stay on the wheel in use.
 
-The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers.
+The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers. Each taken answer has a slot in a 16-entry head ring, and the walk and the start set a done flag and a started flag in that slot. The head tag is released from the ring head once both are set.
+
+The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a two-entry chosen FIFO, which ``fcpl_started`` pops. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event. A start reported for a header that was never reported chosen counts as both.
 
 A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. The buffer reports parts in order, and an 8-entry queue in the tag tracker pairs each report with its part. A descriptor is pushed two cycles after its read is whole, the lowest head tag first when several reads end in one cycle, and ``np_abandon`` is registered, one cycle after the read ends. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state with nothing more expected, so later parts of the piece are unexpected and the piece waits for its timeout.
 
@@ -255,8 +257,8 @@ The near side is X (the requester's side) and the far side is Y.
      - ``i_head_valid``, ``i_head`` (``cpl_desc_t``), ``o_head_pop``
      - show-ahead head of the Cpl queue, valid only when eligible
    * - completions, to egr X
-     - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_started``
-     - show-ahead completion TLPs like the P queue: a 3 DW header with DW 3 zero, shown only when all its payload beats are in the FIFO. ``i_fcpl_started`` pulses when a header from this source is taken by TX X.
+     - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_chosen``, ``i_fcpl_started``, ``o_fcpl_recall``
+     - show-ahead completion TLPs like the P queue: a 3 DW header with DW 3 zero, shown only when all its payload beats are in the FIFO. ``i_fcpl_chosen`` pulses when the arbiter grants a header from this source, and ``i_fcpl_started`` when TX X takes one. ``o_fcpl_recall`` (registered) tells the egress to drop the head of its stage without sending it, with its payload beats.
 
 Internal interfaces of tnb_npt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -284,7 +286,16 @@ Internal interfaces of tnb_npt
      - a tag whose lines the emission has read, or the head tag of an answer without data once its Cpl is built
    * - emit to tags
      - ``answer_started``, ``answer_started_tag`` (7)
-     - the first completion of an answer was taken by TX X (used by containment)
+     - the first completion of an answer was taken by TX X
+   * - emit to tags
+     - ``take``, ``take_tag`` (7)
+     - the emission took the answer of a read
+   * - emit to tags
+     - ``commit``, ``commit_tag`` (7), registered
+     - the first completion of a read was chosen by the egress, so its answer kind is final
+   * - tags to emit
+     - ``read_gen`` (one bit per head tag)
+     - answer generation, flipped when an event recalls the read's answer
 
 Other units
 ~~~~~~~~~~~
@@ -299,7 +310,7 @@ Other units
    * - ord
      - NP queue (``NP_DEPTH``) and Cpl queue (``CPL_DEPTH``) with sticky eligible flags, the retire flags, ``p_retire`` from the egress and ``np_release`` to rx.
    * - egr
-     - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
+     - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_chosen`` and ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
    * - cfg
      - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first.
 
@@ -391,7 +402,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - ord XY
      - On ``event`` every P entry in the header FIFO is marked ``drop`` (a drop-until pointer). NP entries are marked ``drop`` if X failed and ``answer_only`` if only Y failed, except the head while ``i_np_head_issued`` says a piece of it has been issued (the tag tracker answers that read and the egress pops it on ``np_abandon``). ord pops dropped NP entries itself, one per cycle, with ``np_release``. ``answer_only`` heads go to npt XY on ``o_ans_valid``, ``o_ans_desc`` (``np_desc_t``), ``i_ans_pop``, never to the egress, and need no eligibility. Every Cpl entry becomes eligible. ``o_idle``: P, NP and Cpl queues empty.
    * - npt XY
-     - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not started gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
+     - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not been chosen by egr X gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out, and one whose answer the emission already took is recalled, see below), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
    * - egr Y
      - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. ``o_cpl_started`` pulses when a local completion's header is taken. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
    * - cfg X
@@ -401,13 +412,22 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
 
 A read of a failed requester whose answer the emission had already taken can have released its head tag while later pieces still wait to be read. The discard stops the walk, so once it is over the emission frees each such read with one drop release, lowest head tag first, and the tracker reports idle.
 
+On an event that fails only Y, a read whose answer the emission took but whose first completion egr X has not chosen, and whose answer is not already synthesized, is recalled. The read goes back to the due state with ``ANSWER_SYNTH`` and flips its generation bit, and a new descriptor is pushed like those of the other reads outstanding at the event. Every piece of the emission compares the generation it took with the read's current one, so the recalled answer is dropped wherever it is:
+
+- the split stops in the cycle after the event;
+- completions still in the command FIFO are skipped by the walk, without a buffer read or a payload beat, and a walk under way finishes its completion but reports no more tags;
+- headers are dropped at the head of the header FIFO once their completion has left the walk, with their payload beats if any, and the next header is shown only after those beats are popped;
+- headers in egr X's stage are dropped by ``fcpl_recall`` and their beats popped by the egress, which grants nothing in the event cycle and the next, so the flag (computed from the updated generation) is in place before a recalled header could be chosen;
+- the ring entry leaves the ring without a release.
+
+Releases that were already on their way when the read was recalled reach a read in the due state and are ignored, and its pinned tags are freed with the release of its new answer. The cost is handed back once, with that release. A read whose first completion was chosen keeps its kind and finishes with its real data, including the completions still in the emission or the egress stage.
+
 The emission's take stage takes an answer-only read only while no descriptor is offered. The descriptors of every read outstanding at an event are pushed one per cycle from the event, so they are answered before any read that the freed answer budget lets in afterwards, which is what keeps the all-ones answers within the bound.
 
 Where the containment build differs from the plan:
 
 - A window read blocked at ingress is not answered by cfg. It keeps its place in the NP queue with ``answer_only`` set, and ord hands it to the tag tracker, whose emission already builds Completer Abort and all-ones answers split at the near MPS. The NP entry reserved by its grant is used, so the grant counts are unchanged, and the answer is not ordered against posted writes.
 - The egress treats a TLP as started once the arbiter has chosen it, at most one TLP ahead of the port, so on an event that TLP is still sent (except on a failed side's TX after a link down or hot reset). Dropping it would mean handing back credits and a read tag that were already charged. The specification states this (Containment, Events).
-- The tag tracker fixes the kind of a read's answer when the emission takes its descriptor, not when its first completion starts on TX. On an event that fails only the far side, the reads whose answers the emission has already begun (those in its output FIFO or the egress stage, a few at most) finish with their real data instead of the synthesized response. Every read still gets exactly one answer and the bound holds, but this differs from the specification and is listed as a known issue.
 
 Messages
 --------
