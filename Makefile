@@ -199,6 +199,9 @@ endif
 # SYNTHESIS AND LAYOUT
 include syn/synth.mk
 
+# FORMAL
+include dv/formal/formal.mk
+
 # MUTANTS
 MUTANT_JOBS ?= 2
 
