@@ -1,7 +1,5 @@
 // Containment safety rules and the re-arm bound for tnb_cont, bound into the unit.
-module tnb_cont_props
-  import tnb_pkg::*;
-#(
+module tnb_cont_props #(
     parameter int REARM_BOUND = 17  // quiet cycles after which both armed bits must have re-armed
 ) (
     input logic        i_clk,
@@ -39,8 +37,8 @@ module tnb_cont_props
   // Index 0 is the previous cycle. Entries count only after that many cycles out of reset.
   logic [HISTORY-1:0][1:0] link_up_r;
   logic [HISTORY-1:0]      out_of_reset_r;
-  logic [HISTORY-1:0]      idle_r;
-  logic [HISTORY-1:0]      event_r;
+  logic [          1:0]    idle_r;
+  logic                    event_r;
   logic                    contained_r;
   logic [          1:0]    armed_r;
   logic [          1:0]    func_reset_r;
@@ -49,8 +47,8 @@ module tnb_cont_props
 
   always_ff @(posedge i_clk) begin
     link_up_r      <= {link_up_r[HISTORY-2:0], i_link_up};
-    idle_r         <= {idle_r[HISTORY-2:0], i_idle};
-    event_r        <= {event_r[HISTORY-2:0], i_event};
+    idle_r         <= {idle_r[0], i_idle};
+    event_r        <= i_event;
     contained_r    <= i_contained;
     armed_r        <= armed;
     func_reset_r   <= func_reset;
@@ -96,7 +94,7 @@ module tnb_cont_props
   assign event_contains = i_contained && (armed == '0) && (i_fail != '0);
   assign armed_contained = (armed == '0) || i_contained;
   assign armed_by_write = ((armed & ~armed_r) & ~(arm_r & {2{contained_r}})) == '0;
-  assign flush_legal = idle_r[0] && idle_r[1] && !i_event && !event_r[0];
+  assign flush_legal = idle_r[0] && idle_r[1] && !i_event && !event_r;
   assign rearm_in_bound = (quiet_run_r != RUN_W'(REARM_BOUND));
 
   // A link that falls is an event of its side two cycles later

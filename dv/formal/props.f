@@ -1,0 +1,5 @@
+dv/formal/tnb_fifo_props.sv
+dv/formal/tnb_ord_queue_props.sv
+dv/formal/tnb_ord_props.sv
+dv/formal/tnb_cont_props.sv
+dv/formal/tnb_npt_tags_props.sv

@@ -1,0 +1,140 @@
+// Tag ownership and one answer per read for tnb_npt_tags, bound into the unit.
+module tnb_npt_tags_props
+  import tnb_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_ext_tag,
+    input logic             i_tag_ready,
+    input logic [TAG_W-1:0] i_tag,
+    input logic             i_shown_idle,        // state of the shown tag is free
+    input logic             i_issue_valid,
+    input logic             i_issue_first,
+    input logic             i_issue_legal,       // piece order of the egress
+    input logic             i_started_legal,     // started tag is held and not yet timed
+    input logic             i_abort_legal,
+    input logic             i_written_legal,     // buffer reports parts in order
+    input logic             i_release_legal,     // emission releases held tags only
+    input logic             i_desc_valid,
+    input logic [TAG_W-1:0] i_desc_head
+);
+
+  // ISSUE HISTORY
+  logic             issued_r;
+  logic [TAG_W-1:0] issued_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= 1'b0;
+    end else begin
+      issued_r <= i_issue_valid;
+    end
+    issued_tag_r <= i_tag;
+  end
+
+  // ANSWERS PER READ
+  // A read is named by its head tag from the issue of its first piece
+  logic [TAGS-1:0] answered_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TAGS; t++) begin
+      if (!i_rst_n) begin
+        answered_r[t] <= 1'b0;
+      end else if (i_issue_valid && i_issue_first && (i_tag == TAG_W'(t))) begin
+        answered_r[t] <= 1'b0;
+      end else if (i_desc_valid && (i_desc_head == TAG_W'(t))) begin
+        answered_r[t] <= 1'b1;
+      end
+    end
+  end
+
+  // RULES
+  logic shown_free;
+  logic shown_short;
+  logic issued_not_shown;
+  logic one_answer;
+
+  assign shown_free = !i_tag_ready || i_shown_idle;
+  assign shown_short = !i_tag_ready || i_ext_tag || (i_tag < TAG_W'(SHORT_TAGS));
+  assign issued_not_shown = !issued_r || !i_tag_ready || (i_tag != issued_tag_r);
+  assign one_answer = !i_desc_valid || !answered_r[i_desc_head];
+
+`ifdef FORMAL
+  // Proofs start in reset
+  logic first_cycle_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_cycle_r <= 1'b0;
+  end
+
+  // The egress offers a piece only while a tag is ready. Under TNB_FORMAL_SIBLINGS the inputs
+  // from the buffer and the emission keep the contracts of their interfaces too.
+  always_comb begin
+    if (first_cycle_r) begin
+      u_reset_first : assume (!i_rst_n);
+    end
+    if (i_rst_n) begin
+      u_issue_ready : assume (!i_issue_valid || i_tag_ready);
+`ifdef TNB_FORMAL_SIBLINGS
+      u_issue_legal : assume (i_issue_legal);
+      u_started_legal : assume (i_started_legal);
+      u_abort_legal : assume (i_abort_legal);
+      u_written_legal : assume (i_written_legal);
+      u_release_legal : assume (i_release_legal);
+`endif
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      p_shown_free : assert (shown_free);
+      p_shown_short : assert (shown_short);
+      p_issued_not_shown : assert (issued_not_shown);
+`ifdef TNB_FORMAL_SIBLINGS
+      p_one_answer : assert (one_answer);
+      c_answer : cover (i_desc_valid);
+`endif
+    end
+  end
+`else
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_issue_valid || i_tag_ready);
+
+  a_inputs_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_legal && i_started_legal && i_abort_legal && i_written_legal && i_release_legal);
+
+  a_shown_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shown_free);
+
+  a_shown_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shown_short);
+
+  a_issued_not_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_not_shown);
+
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_answer);
+`endif
+
+endmodule
+
+bind tnb_npt_tags tnb_npt_tags_props u_npt_tags_props (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_ext_tag      (i_far_cfg.ext_tag),
+    .i_tag_ready    (o_tag_ready),
+    .i_tag          (o_tag),
+    .i_shown_idle   (tag_state_r[o_tag] == TAG_IDLE),
+    .i_issue_valid  (i_issue_valid),
+    .i_issue_first  (i_issue.first),
+    .i_issue_legal  (!i_issue_valid || (i_issue.first ? !issuing_r : (issuing_r || abandon_r))),
+    .i_started_legal(!i_np_started || ((tag_state_r[i_np_started_tag] != TAG_IDLE)
+        && !armed_r[i_np_started_tag])),
+    .i_abort_legal  (!i_cpl_abort || (!i_cpl_valid && !i_cpl_beat_valid)),
+    .i_written_legal(!i_part_written || (writing_valid && (writing_head.tag == i_part_written_tag))),
+    .i_release_legal(!i_release_valid || i_release_ans
+        || (tag_state_r[i_release_tag] != TAG_IDLE)),
+    .i_desc_valid   (o_desc_valid),
+    .i_desc_head    (o_desc.head_tag)
+);
