@@ -600,6 +600,68 @@ The findings are listed in the design review. Parts of a finding that belong to 
    * - 18
      - ``test_containment_bound_all_tags_and_budget``
 
+Formal
+------
+
+Five units carry properties in ``dv/formal``. Each property module is bound to its unit, so the RTL is unchanged, and holds every property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. ``dv/formal/props.f`` adds the concurrent forms to the simulation build, where they run in every test. ``make formal`` runs each ``dv/formal/*.sby`` into ``build/formal``, prints one line per proof and writes ``build/status/formal``. A proof passes only when SymbiYosys reports PASS, so an error, a missing tool, a time-out or an undecided induction fails the target.
+
+Every proof starts in reset. The input constraints are the interface rules of the unit and are written next to the assumptions: pushes within the depth, pops of a present head, a retire pointer that moves by at most one number a cycle, and a tag issued only while one is ready. In simulation the same rules are assertions. The tracked write and entries are chosen by the prover, and in simulation the next one is tracked whenever the tracker is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 20 10 12
+
+   * - property
+     - unit, size
+     - mode, depth
+     - last run
+     - wall time
+   * - a tracked push leaves exactly once and in push order, and valid, full, count and free follow a reference count
+     - ``tnb_fifo``, depth 4 and depth 3, width 8
+     - prove, ``abc pdr``
+     - passed
+     - 5 s
+   * - a tracked entry is offered only after the retire pointer has stepped to its stamp (bypass or an event excepted), leaves in push order, and is offered once its stamp is passed
+     - ``tnb_ord_queue``, depth 4, width 9, with and without marks
+     - prove, k-induction depth 3
+     - passed
+     - 2 s each
+   * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
+     - ``tnb_ord``, package sizes
+     - bmc, depth 8
+     - passed
+     - 21 s
+   * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
+     - ``tnb_npt_tags``, 128 tags
+     - prove, k-induction depth 2
+     - passed
+     - 55 s
+   * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor
+     - ``tnb_npt_tags``, 128 tags
+     - bmc, depth 10
+     - passed
+     - 108 s
+   * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
+     - ``tnb_cont``
+     - prove, ``abc pdr``
+     - passed
+     - 1 s
+
+We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
+
+The last full run of ``make formal`` took 3 minutes 12 seconds of wall time on one core per proof.
+
+What is not proved:
+
+- ``tnb_ord`` is checked only to depth 8. Its arrival numbers never wrap and its queues never fill within that bound, and the retire pointer logic (retired flags and the pushed-number FIFO) is covered only there. The wrap is covered by the ``tnb_ord_queue`` proof, which takes the retire pointer as an input.
+- The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one and a completion's stamp trails it by at most four. These windows follow the design notes and are not checked in simulation.
+- Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
+- One answer per read is bounded. It assumes the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order).
+- Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
+- The ``tnb_ord_queue`` induction reads the queue pointers, eligible flags and entries as invariants, so a rename of those signals must be followed in ``tnb_ord_queue_props.sv``.
+- The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
+- ``tnb_rx``, ``tnb_egr``, ``tnb_npt_buf`` and ``tnb_npt_emit`` have no proofs.
+
 Mutation
 --------
 
