@@ -88,7 +88,6 @@ module tnb_npt_emit_heads
   logic staged_spare_valid_nxt;
   out_t pop_entry;
   logic staged_pop;
-  logic start_unchosen;
   logic recall_r;
   logic recall_nxt;
 
@@ -110,11 +109,9 @@ module tnb_npt_emit_heads
           head_tag: i_pop_tag
       };
   assign chosen_head = out_t'(chosen_data);
-  assign start_unchosen = i_fcpl_started && !chosen_valid;
-  assign staged_pop = staged_head_valid_r && (i_fcpl_chosen || recall_r || start_unchosen
-      || i_discard);
+  assign staged_pop = staged_head_valid_r && (i_fcpl_chosen || recall_r || i_discard);
   assign chosen_pop = chosen_valid && (i_fcpl_started || i_discard);
-  assign start_entry = chosen_valid ? chosen_head : staged_head_r;
+  assign start_entry = chosen_head;
 
   // The generation of a started header is not needed, because a recalled header never starts
   logic unused_start_gen;
@@ -200,7 +197,7 @@ module tnb_npt_emit_heads
       commit_r         <= 1'b0;
       answer_started_r <= 1'b0;
     end else begin
-      commit_r <= (i_fcpl_chosen || start_unchosen) && staged_head_r.first
+      commit_r <= i_fcpl_chosen && staged_head_r.first
           && !staged_head_r.answer_only && !i_discard && !i_event_near;
       answer_started_r <= answer_start && !start_entry.answer_only && !i_discard && !i_event_near;
     end
@@ -393,11 +390,7 @@ module tnb_npt_emit_heads
 
   a_started_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fcpl_started |-> chosen_valid || staged_head_valid_r);
-
-  a_started_after_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fcpl_started && i_fcpl_chosen |-> chosen_valid);
+      i_fcpl_started |-> chosen_valid);
 
   a_recall_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_recall |-> staged_head_valid_r);

@@ -388,6 +388,7 @@ class NearEgress:
         self.pop = Port(dut.i_fcpl_pop)
         self.pld_pop = Port(dut.i_fcpl_pld_pop)
         self.started = Port(dut.i_fcpl_started)
+        self.chosen = Port(dut.i_fcpl_chosen)
         self.pop_probability = 0.8
         self.tx_probability = 0.8
         self.blocked = False
@@ -395,13 +396,14 @@ class NearEgress:
 
     def reset(self):
         self.staged = deque()
+        self.ahead = deque()  # chosen, or dropped on a recall, and not yet on TX
         self.sending = None
         self.popping = False
         self.beat_popping = False
         self.started_now = False
 
     def idle(self):
-        return not self.staged and self.sending is None
+        return not self.staged and not self.ahead and self.sending is None
 
     def drive(self, cycle):
         env = self.env
@@ -411,22 +413,41 @@ class NearEgress:
         if not self.blocked and len(self.staged) < 2:
             if bit(dut.o_fcpl_valid) and rng.random() < self.pop_probability:
                 pop = 1
+        # TX takes a header chosen in an earlier cycle. A recalled header is dropped and its beats are
+        # popped without sending, in their place in the payload FIFO.
         started = 0
         beat = 0
         if not self.blocked and rng.random() < self.tx_probability:
             if self.sending is None:
-                if self.staged:
-                    self.sending = self.staged.popleft()
-                    started = 1
+                if self.ahead:
+                    self.sending = self.ahead.popleft()
+                    started = 0 if self.sending.get("dropped") else 1
+                    if self.sending.get("dropped") and self.sending["beats"] == 0:
+                        self.sending = None
             else:
                 if not bit(dut.o_fcpl_pld_valid):
                     env.tracker.fail("o_fcpl_pld_valid low while the payload of a popped answer header is owed "
                                      "(a header is shown only when all its beats are in the FIFO)")
                 else:
                     beat = 1
+
+        # The egress chooses the staged head one cycle or more ahead of TX, and never a recalled one
+        chosen = 0
+        if bit(dut.o_fcpl_recall):
+            if not self.staged:
+                env.tracker.fail("o_fcpl_recall with no header staged")
+            else:
+                entry = self.staged.popleft()
+                entry["dropped"] = True
+                self.ahead.append(entry)
+        elif not self.blocked and self.staged and len([e for e in self.ahead if not e.get("dropped")]) < 2:
+            if rng.random() < self.tx_probability:
+                self.ahead.append(self.staged.popleft())
+                chosen = 1
         self.pop.set(pop)
         self.pld_pop.set(beat)
         self.started.set(started)
+        self.chosen.set(chosen)
         self.popping = pop
         self.beat_popping = beat
         self.started_now = started
@@ -455,6 +476,8 @@ class NearEgress:
     def finish(self, cycle):
         entry = self.sending
         self.sending = None
+        if entry.get("dropped"):
+            return
         self.env.tracker.on_answer(entry["header"], entry["beats"], entry["last_dw"], entry["payload"], cycle)
 
 
