@@ -220,7 +220,7 @@ There are two timer wheels, because T is read when a piece's header is taken. A 
 
 The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers. Each taken answer has a slot in a 16-entry head ring, and the walk and the start set a done flag and a started flag in that slot. The head tag is released from the ring head once both are set.
 
-The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a two-entry chosen FIFO, which ``fcpl_started`` pops. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event. A start reported for a header that was never reported chosen counts as both.
+The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a two-entry chosen FIFO, which ``fcpl_started`` pops. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event.
 
 A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. The buffer reports parts in order, and an 8-entry queue in the tag tracker pairs each report with its part. A descriptor is pushed two cycles after its read is whole, the lowest head tag first when several reads end in one cycle, and ``np_abandon`` is registered, one cycle after the read ends. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state with nothing more expected, so later parts of the piece are unexpected and the piece waits for its timeout.
 
