@@ -4,7 +4,10 @@ rtl/tnb_ram_1p.sv
 rtl/tnb_ram_1r1w.sv
 rtl/tnb_rx_decode.sv
 rtl/tnb_rx_grant.sv
+rtl/tnb_rx_beats.sv
+rtl/tnb_rx_route.sv
 rtl/tnb_rx_payload.sv
+rtl/tnb_rx_output.sv
 rtl/tnb_rx.sv
 rtl/tnb_xlat.sv
 rtl/tnb_ord_queue.sv
