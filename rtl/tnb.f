@@ -1,4 +1,5 @@
 rtl/tnb_pkg.sv
+rtl/tnb_fifo_ptr.sv
 rtl/tnb_fifo.sv
 rtl/tnb_ram_1p.sv
 rtl/tnb_ram_1r1w.sv

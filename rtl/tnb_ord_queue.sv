@@ -44,16 +44,13 @@ module tnb_ord_queue
   logic [DEPTH-1:0] answer_r;
   logic [DEPTH-1:0] answer_nxt;
   logic [DEPTH-1:0] markable;
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [PTR_W-1:0] wr_ptr_nxt;
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] rd_ptr_nxt;
-  logic [COUNT_W-1:0] count_r;
-  logic [COUNT_W-1:0] count_nxt;
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [COUNT_W-1:0] count;
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      entry_r[wr_ptr_r] <= i_data;
+      entry_r[wr_ptr] <= i_data;
     end
   end
 
@@ -64,7 +61,7 @@ module tnb_ord_queue
   // collect stale flags that the next push overwrites.
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      if (i_push && (wr_ptr_r == PTR_W'(slot))) begin
+      if (i_push && (wr_ptr == PTR_W'(slot))) begin
         eligible_nxt[slot] = i_bypass || i_all_eligible ||
             stamp_passed(i_retire_ptr, i_data[ARRIVAL_W-1:0]);
       end else begin
@@ -79,8 +76,8 @@ module tnb_ord_queue
   // head is only ever a slot in use, since a pop in that cycle frees it anyway.
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      markable[slot] = !(i_keep_head && (rd_ptr_r == PTR_W'(slot)));
-      if (i_push && (wr_ptr_r == PTR_W'(slot))) begin
+      markable[slot] = !(i_keep_head && (rd_ptr == PTR_W'(slot)));
+      if (i_push && (wr_ptr == PTR_W'(slot))) begin
         drop_nxt[slot]   = i_mark_drop;
         answer_nxt[slot] = i_push_answer || i_mark_answer;
       end else begin
@@ -96,39 +93,24 @@ module tnb_ord_queue
   end
 
   // POINTERS
-  always_comb begin
-    wr_ptr_nxt = wr_ptr_r;
-    rd_ptr_nxt = rd_ptr_r;
-
-    if (i_push) begin
-      wr_ptr_nxt = (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
-    end
-
-    if (i_pop) begin
-      rd_ptr_nxt = (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
-    end
-
-    case ({
-      i_push, i_pop
-    })
-      2'b10:   count_nxt = count_r + 1'b1;
-      2'b01:   count_nxt = count_r - 1'b1;
-      default: count_nxt = count_r;
-    endcase
-  end
+  tnb_fifo_ptr #(
+      .DEPTH(DEPTH)
+  ) u_ptr (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_push  (i_push),
+      .i_pop   (i_pop),
+      .o_wr_ptr(wr_ptr),
+      .o_rd_ptr(rd_ptr),
+      .o_count (count)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r   <= '0;
-      rd_ptr_r   <= '0;
-      count_r    <= '0;
       eligible_r <= '0;
       drop_r     <= '0;
       answer_r   <= '0;
     end else begin
-      wr_ptr_r   <= wr_ptr_nxt;
-      rd_ptr_r   <= rd_ptr_nxt;
-      count_r    <= count_nxt;
       eligible_r <= eligible_nxt;
       drop_r     <= drop_nxt;
       answer_r   <= answer_nxt;
@@ -138,12 +120,12 @@ module tnb_ord_queue
   // HEAD
   logic present;
 
-  assign present = (count_r != '0);
-  assign o_valid = present && eligible_r[rd_ptr_r] && !drop_r[rd_ptr_r] && !answer_r[rd_ptr_r];
-  assign o_drop_valid = present && drop_r[rd_ptr_r];
-  assign o_answer_valid = present && answer_r[rd_ptr_r] && !drop_r[rd_ptr_r];
-  assign o_data = entry_r[rd_ptr_r];
-  assign o_count = count_r;
+  assign present = (count != '0);
+  assign o_valid = present && eligible_r[rd_ptr] && !drop_r[rd_ptr] && !answer_r[rd_ptr];
+  assign o_drop_valid = present && drop_r[rd_ptr];
+  assign o_answer_valid = present && answer_r[rd_ptr] && !drop_r[rd_ptr];
+  assign o_data = entry_r[rd_ptr];
+  assign o_count = count;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -154,9 +136,9 @@ module tnb_ord_queue
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      offset[slot]   = PTR_W'(PTR_W'(slot) - rd_ptr_r);
-      occupied[slot] = (COUNT_W'(offset[slot]) < count_r);
-      popped[slot]   = i_pop && (rd_ptr_r == PTR_W'(slot));
+      offset[slot]   = PTR_W'(PTR_W'(slot) - rd_ptr);
+      occupied[slot] = (COUNT_W'(offset[slot]) < count);
+      popped[slot]   = i_pop && (rd_ptr == PTR_W'(slot));
       kept[slot]     = !markable[slot] && !popped[slot] && occupied[slot];
     end
   end
@@ -190,17 +172,6 @@ module tnb_ord_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_all_eligible |=> (occupied & ~eligible_r) == '0);
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> (count_r != COUNT_W'(DEPTH)) || i_pop);
-
-  a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
-
-  a_pointers_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    PTR_W'(wr_ptr_r - rd_ptr_r) == count_r[PTR_W-1:0]);
-
   // An entry that has become eligible stays eligible until it is popped
   a_eligible_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -216,7 +187,7 @@ module tnb_ord_queue
 
   a_bypass_at_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && i_bypass |=> eligible_r[$past(
-      wr_ptr_r
+      wr_ptr
   )]);
 
   a_head_known :
