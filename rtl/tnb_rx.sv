@@ -65,7 +65,6 @@ module tnb_rx
     output logic o_idle  // no blocked TLP, no discard
 );
 
-  localparam int DELAY = 3;  // payload register stages, header beat S0 to S3
   localparam int BEAT_CNT_W = 7;  // payload beats of one Length, 0 to 64
   localparam int STAGE_CNT_W = 3;  // TLPs in S0 to S4
   localparam int PLD_DW_W = 64;  // payload DW0 and DW1, carried with the header
@@ -97,12 +96,6 @@ module tnb_rx
   logic s1_length_error_r;
   logic s1_cfg_write_r;
   logic s1_blocked_r;
-
-  logic [DELAY-1:0] pipe_valid_r;
-  logic [DELAY-1:0] pipe_first_r;
-  logic [DELAY-1:0] pipe_last_r;
-  logic [DELAY-1:0] pipe_error_r;
-  logic [DATA_W-1:0] pipe_data_r[DELAY];
 
   // INPUT BEATS
   logic take_header;
@@ -306,31 +299,6 @@ module tnb_rx
       .o_stamp            (p_count)
   );
 
-  // PAYLOAD DELAY
-  logic pipe_first_out;
-  logic pipe_body_out;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
-      pipe_valid_r <= '0;
-    end else begin
-      pipe_valid_r <= {pipe_valid_r[DELAY-2:0], take_first || take_body};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pipe_first_r <= {pipe_first_r[DELAY-2:0], take_first};
-    pipe_last_r <= {pipe_last_r[DELAY-2:0], i_rx_tlast};
-    pipe_error_r <= {pipe_error_r[DELAY-2:0], beat_error};
-    pipe_data_r[0] <= i_rx_tdata;
-    for (int stage = 1; stage < DELAY; stage++) begin
-      pipe_data_r[stage] <= pipe_data_r[stage-1];
-    end
-  end
-
-  assign pipe_first_out = pipe_valid_r[DELAY-1] && pipe_first_r[DELAY-1];
-  assign pipe_body_out  = pipe_valid_r[DELAY-1] && !pipe_first_r[DELAY-1];
-
   // S4 OUTPUT
   logic cpl_clean;  // completion leaves S4 with its Length kept
   logic cont_drop;  // counted write dropped by containment, without a log
@@ -338,7 +306,7 @@ module tnb_rx
   tnb_rx_output u_output (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_flush             (flush),
+      .i_func_reset        (i_func_reset),
       .i_epoch             (i_epoch),
       .i_mps               (i_cfg_state.mps),
       .i_all_ones          (i_all_ones),
@@ -371,11 +339,11 @@ module tnb_rx
       .i_cost_small        (s3_cost_small),
       .i_cost_large        (s3_cost_large),
       .i_stamp             (p_count),
-      .i_beat_first        (pipe_first_out),
-      .i_beat_body         (pipe_body_out),
-      .i_beat_last         (pipe_last_r[DELAY-1]),
-      .i_beat_error        (pipe_error_r[DELAY-1]),
-      .i_beat_data         (pipe_data_r[DELAY-1]),
+      .i_take_first        (take_first),
+      .i_take_body         (take_body),
+      .i_tlast             (i_rx_tlast),
+      .i_beat_error        (beat_error),
+      .i_tdata             (i_rx_tdata),
       .o_p_hdr_valid       (o_p_hdr_valid),
       .o_p_hdr             (o_p_hdr),
       .o_p_drop            (o_p_drop),
@@ -515,10 +483,6 @@ module tnb_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_header |-> !s0_valid_r || s0_advance);
 
-  a_first_beat_meets_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pipe_first_out == (s3_valid && s3_has_pld));
-
   a_one_output_per_tlp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (tlps_in_r - tlps_out_r) == 8'(in_flight));
@@ -541,7 +505,7 @@ module tnb_rx
 
   a_func_reset_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_func_reset |=> in_flight == '0 && pipe_valid_r == '0 && !body);
+      i_func_reset |=> in_flight == '0 && !body);
 
   // Containment
   a_contained_header_blocked :

@@ -4,7 +4,7 @@ module tnb_rx_output
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_flush,  // function reset, every TLP in the pipeline is discarded
+    input logic i_func_reset,  // own side in function reset
     input logic i_epoch,
     input logic [2:0] i_mps,  // own side's MPS code
     input logic i_all_ones,
@@ -37,11 +37,11 @@ module tnb_rx_output
     input logic [COST_W-1:0] i_cost_small,
     input logic [COST_W-1:0] i_cost_large,
     input logic [ARRIVAL_W-1:0] i_stamp,
-    input logic i_beat_first,  // first payload beat leaves the delay
-    input logic i_beat_body,  // a later payload beat leaves the delay
-    input logic i_beat_last,
-    input logic i_beat_error,
-    input logic [DATA_W-1:0] i_beat_data,
+    input logic i_take_first,  // first payload beat taken from RX
+    input logic i_take_body,  // a later payload beat taken from RX
+    input logic i_tlast,
+    input logic i_beat_error,  // the beat breaks the Length
+    input logic [DATA_W-1:0] i_tdata,
     output logic o_p_hdr_valid,
     output p_desc_t o_p_hdr,
     output logic o_p_drop,
@@ -77,7 +77,10 @@ module tnb_rx_output
     output logic o_cont_drop  // counted write dropped by containment, without a log
 );
 
+  localparam int DELAY = 3;  // payload register stages, header beat S0 to S3
+
   // STAGE REGISTERS
+  logic flush;  // function reset, every TLP in the pipeline is discarded
   logic s4_valid_r;
   logic s4_valid_nxt;
   tlp_hdr_t s4_hdr_r;
@@ -110,22 +113,55 @@ module tnb_rx_output
   logic s4_counted;  // window or peer write, numbered in the P queue
   logic s4_dropped;  // counted write dropped by containment at its end
 
+  logic [DELAY-1:0] pipe_valid_r;
+  logic [DELAY-1:0] pipe_first_r;
+  logic [DELAY-1:0] pipe_last_r;
+  logic [DELAY-1:0] pipe_error_r;
+  logic [DATA_W-1:0] pipe_data_r[DELAY];
+
+  assign flush = i_func_reset;
+
+  // PAYLOAD DELAY
+  logic pipe_first_out;
+  logic pipe_body_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[DELAY-2:0], i_take_first || i_take_body};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_first_r <= {pipe_first_r[DELAY-2:0], i_take_first};
+    pipe_last_r <= {pipe_last_r[DELAY-2:0], i_tlast};
+    pipe_error_r <= {pipe_error_r[DELAY-2:0], i_beat_error};
+    pipe_data_r[0] <= i_tdata;
+    for (int stage = 1; stage < DELAY; stage++) begin
+      pipe_data_r[stage] <= pipe_data_r[stage-1];
+    end
+  end
+
+  assign pipe_first_out = pipe_valid_r[DELAY-1] && pipe_first_r[DELAY-1];
+  assign pipe_body_out  = pipe_valid_r[DELAY-1] && !pipe_first_r[DELAY-1];
+
   // PAYLOAD BEATS
   tnb_rx_payload u_payload (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_flush         (i_flush),
+      .i_flush         (flush),
       .i_write         (i_counted),
       .i_drop          (s4_dropped),
       .i_completion    (i_completion),
       .i_hdr           (i_hdr),
       .i_stamp         (i_stamp),
       .i_has_pld       (i_has_pld),
-      .i_first         (i_beat_first),
-      .i_body          (i_beat_body),
-      .i_last          (i_beat_last),
-      .i_error         (i_beat_error),
-      .i_data          (i_beat_data),
+      .i_first         (pipe_first_out),
+      .i_body          (pipe_body_out),
+      .i_last          (pipe_last_r[DELAY-1]),
+      .i_error         (pipe_error_r[DELAY-1]),
+      .i_data          (pipe_data_r[DELAY-1]),
       .o_pld_valid     (o_pld_valid),
       .o_pld_data      (o_pld_data),
       .o_pld_commit    (o_pld_commit),
@@ -152,14 +188,14 @@ module tnb_rx_output
   // is dropped so that its number retires, and its beats are rolled back.
   assign s4_dw0 = s4_hdr_r[0];
   assign s4_dw1 = s4_hdr_r[1];
-  assign s4_out = s4_valid_r && !i_flush && (s4_done_r || (i_beat_body && i_beat_last));
-  assign s4_error = s4_error_r || (i_beat_body && i_beat_error);
+  assign s4_out = s4_valid_r && !flush && (s4_done_r || (pipe_body_out && pipe_last_r[DELAY-1]));
+  assign s4_error = s4_error_r || (pipe_body_out && pipe_error_r[DELAY-1]);
   assign s4_blocked_now = s4_blocked_r || i_epoch;
   assign s4_counted = s4_forward_r || s4_marker_r;
   assign s4_dropped = s4_counted && s4_blocked_now;
   assign s4_push = s4_counted && !s4_error && !s4_blocked_now;
   assign s4_cont = s4_blocked_now && !s4_error && (s4_counted || s4_read_r);
-  assign s4_valid_nxt = !i_flush && (i_valid || (s4_valid_r && !s4_out));
+  assign s4_valid_nxt = !flush && (i_valid || (s4_valid_r && !s4_out));
   assign s4_blocked_nxt = i_valid ? (i_blocked || i_epoch) : s4_blocked_now;
 
   // The cost is taken at the MPS of the cycle the read is classified
@@ -169,11 +205,11 @@ module tnb_rx_output
     s4_done_nxt  = s4_done_r;
     s4_error_nxt = s4_error_r;
     if (i_valid) begin
-      s4_done_nxt  = !i_has_pld || (i_beat_first && i_beat_last);
+      s4_done_nxt  = !i_has_pld || (pipe_first_out && pipe_last_r[DELAY-1]);
       s4_error_nxt = 1'b0;
-    end else if (i_beat_body) begin
-      s4_done_nxt  = s4_done_r || i_beat_last;
-      s4_error_nxt = s4_error_r || i_beat_error;
+    end else if (pipe_body_out) begin
+      s4_done_nxt  = s4_done_r || pipe_last_r[DELAY-1];
+      s4_error_nxt = s4_error_r || pipe_error_r[DELAY-1];
     end
   end
 
@@ -230,7 +266,7 @@ module tnb_rx_output
   assign o_p_hdr.ep = s4_dw0.ep;
   assign o_p_hdr.beats = BEATS_W'(length_beats(s4_dw0.length));
 
-  assign o_p_drop = s4_counted && ((s4_out && !s4_push) || (s4_valid_r && i_flush));
+  assign o_p_drop = s4_counted && ((s4_out && !s4_push) || (s4_valid_r && flush));
 
   // A blocked read keeps its place and its cost, and the tag tracker answers it
   assign o_np_valid = s4_out && s4_read_r;
@@ -268,7 +304,7 @@ module tnb_rx_output
   tnb_rx_grant u_grant (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_func_reset        (i_flush),
+      .i_func_reset        (i_func_reset),
       .i_mps               (i_mps),
       .i_all_ones          (i_all_ones),
       .i_classified        (s4_out && s4_np_type_r),
@@ -311,16 +347,20 @@ module tnb_rx_output
     end
   end
 
+  a_first_beat_meets_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe_first_out == (i_valid && i_has_pld));
+
   a_body_beat_has_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_body |-> s4_valid_r && !s4_done_r);
+      pipe_body_out |-> s4_valid_r && !s4_done_r);
 
   a_s4_free_for_s3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !s4_valid_r || s4_out);
 
   a_beat_only_in_kept_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pld_valid |-> !i_flush && ((i_forward && i_posted_write) ||
+      o_pld_valid |-> !flush && ((i_forward && i_posted_write) ||
                                    (s4_valid_r && s4_counted && !s4_error_r)));
 
   // A counted write leaves S4 in the cycle of its commit, so a drop never meets a
@@ -347,9 +387,12 @@ module tnb_rx_output
       {o_loc_valid, o_p_hdr_valid, o_np_valid, o_cpl_clean, o_cont_drop}
   ));
 
+  a_func_reset_empties_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_func_reset |=> pipe_valid_r == '0);
+
   a_drop_has_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_p_drop |-> o_loc_valid || o_drop || i_flush);
+      o_p_drop |-> o_loc_valid || o_drop || flush);
 
   a_push_or_drop_per_counted_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
