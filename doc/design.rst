@@ -46,6 +46,12 @@ The header enters S1 in the cycle its first payload beat is taken, so every payl
 
 A configuration write stops S1 from taking the next TLP until cfg has applied it, so that the next TLP decodes with the new value. Configuration writes are rare and the cost is a few cycles.
 
+``tnb_rx`` holds S0 and S1, the ready logic and the idle flag, and its submodules hold the rest:
+
+- ``tnb_rx_beats``: the beat and Length state of the RX stream and the discard through ``tlast`` after a function reset.
+- ``tnb_rx_route``: S1 decode (``tnb_rx_decode``), the S2 lookup, the S3 translation and route, and the arrival count.
+- ``tnb_rx_output``: the payload delay, S4 and its outputs and drops, the payload paths (``tnb_rx_payload``) and the non-posted grant (``tnb_rx_grant``).
+
 ``o_rx_tready`` is registered. It is lowered when the free space in ord's header or payload FIFO, less the space that TLPs already in the pipeline may still take, falls below one maximum TLP.
 
 The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion.
@@ -162,7 +168,7 @@ Storage
      - ``tnb_fifo`` in flops
    * - ord
      - NP queue, 32 entries, and Cpl queue, 128 entries
-     - flops, one sticky eligible flag per entry
+     - ``tnb_ord_queue`` in flops, one sticky eligible flag per entry
    * - npt
      - completion buffer, four banks of 256 x 512
      - ``tnb_ram_1p`` on two ``fakeram7_256x256`` per bank
@@ -172,6 +178,8 @@ Storage
    * - npt
      - next-piece links and last lines, emission payload FIFO of 8 beats
      - flops
+
+``tnb_fifo`` and ``tnb_ord_queue`` take their write pointer, read pointer and entry count from one module, ``tnb_fifo_ptr``, which also carries the overflow and pointer assertions of both.
 
 Read path
 ---------

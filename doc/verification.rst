@@ -665,7 +665,7 @@ What is not proved:
 Mutation
 --------
 
-``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Row m13 left the table when the cfg read mux it changed was rewritten as an if chain with the message registers. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv`` and m15 in ``tnb_egr_tx.sv``), and rows m02 and m17, whose statements gained a term (the rx function reset flush and the egress credit advance), keep their operator on the changed statement. Row m01 is waived as equivalent, with its reason in the table. Rows m27 to m29 (containment), m30 and m31 (message unit) and m32 (cfg, in place of m13) were drawn when those units' tests first passed, which brings the table to 30 rows, 16 in control logic.
+``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Row m13 left the table when the cfg read mux it changed was rewritten as an if chain with the message registers. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv``, m15 in ``tnb_egr_tx.sv``, m01 in ``tnb_rx_beats.sv``, m05 in ``tnb_rx_route.sv`` and m02 in ``tnb_rx_output.sv``), and rows m02 and m17, whose statements gained a term (the rx function reset flush and the egress credit advance), keep their operator on the changed statement. Row m01 is waived as equivalent, with its reason in the table. Rows m27 to m29 (containment), m30 and m31 (message unit) and m32 (cfg, in place of m13) were drawn when those units' tests first passed, which brings the table to 30 rows, 16 in control logic.
 
 Not checked
 -----------
