@@ -13,6 +13,7 @@ TEST_JOBS ?= 2
 TEST_TIMEOUT ?= 900
 SEED ?= carnival
 WAVES ?= 0
+COVERAGE ?= 1
 
 # The virtual environment made by .ci/run is used when it is there
 ifneq ($(wildcard build/venv/bin/python3),)
@@ -25,11 +26,12 @@ empty :=
 space := $(empty) $(empty)
 list_files = $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(1) 2>/dev/null)
 
-.PHONY: help lint elab build test model mutants clean summary
+.PHONY: help lint elab build test model mutants clean summary coverage coverage-check
 
 help:
-	@echo "make -k lint elab mutants test    CI checks"
+	@echo "make -k lint elab mutants test coverage    CI checks"
 	@echo "make test MODULE=test_x [TESTCASE=name] [WAVES=1]"
+	@echo "make coverage    after make test, or after it on the same command line"
 	@echo "make model | synth | pnr | mutants [MUTANTS='m01 m02'] | clean"
 
 # LINT
@@ -107,13 +109,14 @@ npt_DIR := $(BUILD)/sim_npt
 top_TOPLEVEL := $(TOPLEVEL)
 top_FILELIST := $(FILELIST)
 top_DIR := $(BUILD)/sim
+top_COVER := dv/coverage/tnb_cover.f
 top_MODULES = $(filter-out $(foreach group,$(filter-out top,$(GROUPS)),$($(group)_MODULES)),$(ALL_MODULES))
 
 ALL_MODULES := $(sort $(basename $(notdir $(wildcard $(TESTS)/test_*.py))))
 SELECTED := $(if $(MODULE),$(subst $(comma),$(space),$(MODULE)),$(ALL_MODULES))
 UNKNOWN_MODULES := $(filter-out $(ALL_MODULES),$(SELECTED))
 RESULTS := $(BUILD)/results
-CHECKS := $(filter lint elab mutants,$(MAKECMDGOALS))
+CHECKS := $(filter lint elab mutants coverage,$(MAKECMDGOALS))
 
 # cocotb locations, looked up once and only when a test is built
 COCOTB_SHARE = $(eval COCOTB_SHARE := $(shell cocotb-config --share 2> /dev/null))$(COCOTB_SHARE)
@@ -124,7 +127,8 @@ LIBPYTHON = $(eval LIBPYTHON := $(shell cocotb-config --libpython 2> /dev/null))
 SIM_FLAGS = --cc --exe --build -j $(JOBS) --quiet --assert --x-initial unique --x-assign unique \
 	-Wno-fatal dv/lint.vlt --vpi --public-flat-rw --prefix Vtop -o Vtop -DCOCOTB_SIM=1 \
 	--timescale 1ns/1ps -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB) -L$(COCOTB_LIB) -lcocotbvpi_verilator" \
-	$(if $(filter 1,$(WAVES)),--trace-fst --trace-structs)
+	$(if $(filter 1,$(WAVES)),--trace-fst --trace-structs) \
+	$(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 # Seed number from the seed name and the module, so each module starts from its own random
 # state and every run repeats it
@@ -133,16 +137,17 @@ seed_of = $(shell printf '%s' '$(SEED):$(1)' | cksum | awk '{ print $$1 % 214748
 define group_rules
 $(1)_RUN := $$(filter $$(SELECTED),$$($(1)_MODULES))
 $(1)_BINARY := $$($(1)_DIR)/Vtop
+$(1)_LISTS := $$($(1)_FILELIST) $$(if $$(filter 1,$$(COVERAGE)),$$($(1)_COVER))
 
 $$($(1)_DIR)/flags.txt: FORCE
 	@mkdir -p $$(@D)
-	@echo '$$(SIM_FLAGS) $$($(1)_FILELIST) $$($(1)_TOPLEVEL)' | cmp -s - $$@ \
-	  || echo '$$(SIM_FLAGS) $$($(1)_FILELIST) $$($(1)_TOPLEVEL)' > $$@
+	@echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)' | cmp -s - $$@ \
+	  || echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)' > $$@
 
-$$($(1)_BINARY): $$($(1)_FILELIST) $$(call list_files,$$($(1)_FILELIST)) dv/lint.vlt $$($(1)_DIR)/flags.txt
+$$($(1)_BINARY): $$($(1)_LISTS) $$(foreach list,$$($(1)_LISTS),$$(call list_files,$$(list))) dv/lint.vlt $$($(1)_DIR)/flags.txt
 	@command -v cocotb-config > /dev/null || { echo "cocotb is not installed (pip install -r dv/requirements.txt)"; exit 1; }
 	@echo "build $(1): $$($(1)_TOPLEVEL) from $$($(1)_FILELIST)"
-	@verilator $$(SIM_FLAGS) -Mdir $$($(1)_DIR) -f $$($(1)_FILELIST) --top-module $$($(1)_TOPLEVEL) \
+	@verilator $$(SIM_FLAGS) -Mdir $$($(1)_DIR) $$(addprefix -f ,$$($(1)_LISTS)) --top-module $$($(1)_TOPLEVEL) \
 	  $$(COCOTB_SHARE)/lib/verilator/verilator.cpp > $$($(1)_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $$($(1)_DIR)/build.log; echo "build $(1): FAILED ($$($(1)_DIR)/build.log)"; exit 1; }
 
@@ -158,6 +163,7 @@ $$(addprefix run-,$$($(1)_RUN)): run-%: $$($(1)_BINARY)
 	  PYTHONPYCACHEPREFIX=$$(abspath $$(BUILD))/pycache \
 	  LIBPYTHON_LOC=$$(LIBPYTHON) PYTHONPATH=$$(abspath $$(TESTS)):$$(abspath dv)$$(if $$(PYTHONPATH),:$$(PYTHONPATH)) \
 	  timeout -k 10 $$(TEST_TIMEOUT) $$(abspath $$<) +verilator+seed+$$$$seed +verilator+rand+reset+2 \
+	    $$(if $$(filter 1,$$(COVERAGE)),+verilator+coverage+file+$$(abspath $$(RESULTS))/$$*/coverage.dat) \
 	    $$(if $$(filter 1,$$(WAVES)),--trace --trace-file $$*.fst) > $$(abspath $$(RESULTS))/$$*.log 2>&1 \
 	  || { status=$$$$?; echo $$$$status > $$(abspath $$(RESULTS))/$$*.exit; \
 	       if [ $$$$status = 124 ]; then echo "run $$*: time-out after $$(TEST_TIMEOUT) s"; \
@@ -178,6 +184,7 @@ endif
 # Modules run TEST_JOBS at a time, each in its own simulator process
 test: build
 	$(if $(RUNS),@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(RUNS))
+	$(if $(filter coverage,$(CHECKS)),-@$(MAKE) --no-print-directory coverage-check)
 	@$(PYTHON) dv/results.py --results $(RESULTS) --tests $(TESTS) --known $(KNOWN_ISSUES) \
 	  --status $(BUILD)/status --checks "$(CHECKS)" --testcase "$(TESTCASE)" --modules "$(SELECTED)"
 
@@ -185,6 +192,20 @@ test: build
 summary:
 	@$(PYTHON) dv/results.py --results $(RESULTS) --tests $(TESTS) --known $(KNOWN_ISSUES) \
 	  --status $(BUILD)/status --checks "$(CHECKS)" --modules "$(ALL_MODULES)"
+
+# COVERAGE
+# Line and branch figures over rtl/ and the test plan's cover points, from the data file each
+# module run leaves in its results folder. With test on the same command line the check runs
+# after the simulations and before the summary.
+COVERAGE_THRESHOLD := 90
+
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test,coverage-check)
+
+coverage-check:
+	@rm -f $(BUILD)/status/coverage
+	@$(PYTHON) dv/coverage/check.py --results $(RESULTS) --modules "$(SELECTED)" --out $(BUILD)/coverage \
+	  --status $(BUILD)/status/coverage --threshold $(COVERAGE_THRESHOLD) \
+	  --exclusions dv/coverage/exclusions.txt --plan dv/coverage/cover_points.txt
 
 FORCE:
 
@@ -212,4 +233,4 @@ mutants:
 	  --status $(BUILD)/status/mutants $(MUTANTS)
 
 clean:
-	rm -rf $(foreach group,$(GROUPS),$($(group)_DIR)) $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/status $(BUILD)/mutants $(BUILD)/syn
+	rm -rf $(foreach group,$(GROUPS),$($(group)_DIR)) $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/status $(BUILD)/mutants $(BUILD)/syn $(BUILD)/coverage
