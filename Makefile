@@ -13,7 +13,8 @@ TEST_JOBS ?= 2
 TEST_TIMEOUT ?= 900
 SEED ?= carnival
 WAVES ?= 0
-COVERAGE ?= 1
+# Not named COVERAGE, which cocotb takes as a request for coverage of the Python code
+SIM_COVERAGE ?= 1
 
 # The virtual environment made by .ci/run is used when it is there
 ifneq ($(wildcard build/venv/bin/python3),)
@@ -128,7 +129,7 @@ SIM_FLAGS = --cc --exe --build -j $(JOBS) --quiet --assert --x-initial unique --
 	-Wno-fatal dv/lint.vlt --vpi --public-flat-rw --prefix Vtop -o Vtop -DCOCOTB_SIM=1 \
 	--timescale 1ns/1ps -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB) -L$(COCOTB_LIB) -lcocotbvpi_verilator" \
 	$(if $(filter 1,$(WAVES)),--trace-fst --trace-structs) \
-	$(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+	$(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user)
 
 # Seed number from the seed name and the module, so each module starts from its own random
 # state and every run repeats it
@@ -137,7 +138,7 @@ seed_of = $(shell printf '%s' '$(SEED):$(1)' | cksum | awk '{ print $$1 % 214748
 define group_rules
 $(1)_RUN := $$(filter $$(SELECTED),$$($(1)_MODULES))
 $(1)_BINARY := $$($(1)_DIR)/Vtop
-$(1)_LISTS := $$($(1)_FILELIST) $$(if $$(filter 1,$$(COVERAGE)),$$($(1)_COVER))
+$(1)_LISTS := $$($(1)_FILELIST) $$(if $$(filter 1,$$(SIM_COVERAGE)),$$($(1)_COVER))
 
 $$($(1)_DIR)/flags.txt: FORCE
 	@mkdir -p $$(@D)
@@ -163,7 +164,7 @@ $$(addprefix run-,$$($(1)_RUN)): run-%: $$($(1)_BINARY)
 	  PYTHONPYCACHEPREFIX=$$(abspath $$(BUILD))/pycache \
 	  LIBPYTHON_LOC=$$(LIBPYTHON) PYTHONPATH=$$(abspath $$(TESTS)):$$(abspath dv)$$(if $$(PYTHONPATH),:$$(PYTHONPATH)) \
 	  timeout -k 10 $$(TEST_TIMEOUT) $$(abspath $$<) +verilator+seed+$$$$seed +verilator+rand+reset+2 \
-	    $$(if $$(filter 1,$$(COVERAGE)),+verilator+coverage+file+$$(abspath $$(RESULTS))/$$*/coverage.dat) \
+	    $$(if $$(filter 1,$$(SIM_COVERAGE)),+verilator+coverage+file+$$(abspath $$(RESULTS))/$$*/coverage.dat) \
 	    $$(if $$(filter 1,$$(WAVES)),--trace --trace-file $$*.fst) > $$(abspath $$(RESULTS))/$$*.log 2>&1 \
 	  || { status=$$$$?; echo $$$$status > $$(abspath $$(RESULTS))/$$*.exit; \
 	       if [ $$$$status = 124 ]; then echo "run $$*: time-out after $$(TEST_TIMEOUT) s"; \

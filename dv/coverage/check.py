@@ -48,10 +48,11 @@ def read_exclusions(path):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
-        fields = text.split(None, 2)
-        regex = len(fields) == 3 and len(fields[1]) > 2 and fields[1][0] == fields[1][-1] == "/"
-        if len(fields) < 3 or not (regex or fields[1] == "assertions"):
+        match = re.fullmatch(r"(\S+)\s+(/(?:[^/\\]|\\.)+/|assertions)\s+(\S.*)", text)
+        if not match:
             raise SystemExit(f"{path}:{number}: expected 'file  /regex/|assertions  reason', found '{text}'")
+        fields = match.groups()
+        regex = fields[1] != "assertions"
         rows.append({"file": fields[0], "pattern": fields[1],
                      "regex": re.compile(fields[1][1:-1]) if regex else None,
                      "reason": fields[2], "where": f"{path}:{number}", "points": 0})
@@ -116,6 +117,11 @@ def test_outcome(results, name):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
+
+
+def figure(hit, total):
+    text = f"{percent(hit, total):6.1f} %" if total else "     - "
+    return f"{text} {hit:4}/{total:<4}"
 
 
 def main():
@@ -256,10 +262,8 @@ def main():
             "",
             f"{'file':32} {'lines':>18} {'branches':>18}"]
     for path, lines_hit, lines_total, branch_hit, branch_total in rows:
-        text.append(f"{path:32} {percent(lines_hit, lines_total):6.1f} % {lines_hit:4}/{lines_total:<4}"
-                    f" {percent(branch_hit, branch_total):6.1f} % {branch_hit:4}/{branch_total:<4}")
-    text.append(f"{'whole design':32} {lines_figure:6.1f} % {total['lines'][0]:4}/{total['lines'][1]:<4}"
-                f" {branch_figure:6.1f} % {total['branch'][0]:4}/{total['branch'][1]:<4}")
+        text.append(f"{path:32} {figure(lines_hit, lines_total)} {figure(branch_hit, branch_total)}")
+    text.append(f"{'whole design':32} {figure(*total['lines'])} {figure(*total['branch'])}")
     text.append("")
     text.append(f"excluded points: {len(excluded)}, by {args.exclusions}")
     for row in exclusions:

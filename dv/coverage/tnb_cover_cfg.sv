@@ -19,29 +19,49 @@ module tnb_cover_cfg
   assign cause = i_loc_req.cause;
 
   // Posted means a memory write or a message, the rest being requests that expect a completion
-  assign posted = ((header.kind == TYPE_MEM) && fmt_has_data(header.fmt)) ||
-      (header.kind[4:3] == TYPE_MSG_HI);
+  assign posted = ((header.kind == TYPE_MEM) && fmt_has_data(
+      header.fmt
+  )) || (header.kind[4:3] == TYPE_MSG_HI);
 
   // CAUSES
-  c_cause_1_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MALFORMED && posted);
-  c_cause_1_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MALFORMED && !posted);
-  c_cause_2_posted : cover property (@(posedge i_clk) error && cause == CAUSE_UNSUPPORTED && posted);
-  c_cause_2_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_UNSUPPORTED && !posted);
-  c_cause_3_posted : cover property (@(posedge i_clk) error && cause == CAUSE_NO_BAR && posted);
-  c_cause_3_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_NO_BAR && !posted);
-  c_cause_4_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MEM_DISABLED && posted);
-  c_cause_4_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MEM_DISABLED && !posted);
-  c_cause_5_posted : cover property (@(posedge i_clk) error && cause == CAUSE_RID_MISS && posted);
-  c_cause_5_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_RID_MISS && !posted);
-  c_cause_6_posted : cover property (@(posedge i_clk) error && cause == CAUSE_INVALID_SEG && posted);
-  c_cause_6_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_INVALID_SEG && !posted);
-  c_cause_7_posted : cover property (@(posedge i_clk) error && cause == CAUSE_BAR0_LENGTH && posted);
-  c_cause_7_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_BAR0_LENGTH && !posted);
-  c_cause_8_posted : cover property (@(posedge i_clk) error && cause == CAUSE_POISONED && posted);
-  c_cause_8_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_POISONED && !posted);
-  c_cause_10_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MASTER_OFF && posted);
-  c_cause_10_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_MASTER_OFF && !posted);
-  c_cause_11_non_posted : cover property (@(posedge i_clk) error && cause == CAUSE_BAD_FUNCTION && !posted);
+  c_cause_1_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MALFORMED && posted);
+  c_cause_1_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MALFORMED && !posted);
+  c_cause_2_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_UNSUPPORTED && posted);
+  c_cause_2_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_UNSUPPORTED && !posted);
+  c_cause_3_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_NO_BAR && posted);
+  c_cause_3_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_NO_BAR && !posted);
+  c_cause_4_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MEM_DISABLED && posted);
+  c_cause_4_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MEM_DISABLED && !posted);
+  c_cause_5_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_RID_MISS && posted);
+  c_cause_5_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_RID_MISS && !posted);
+  c_cause_6_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_INVALID_SEG && posted);
+  c_cause_6_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_INVALID_SEG && !posted);
+  c_cause_7_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_BAR0_LENGTH && posted);
+  c_cause_7_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_BAR0_LENGTH && !posted);
+  c_cause_8_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_POISONED && posted);
+  c_cause_8_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_POISONED && !posted);
+  c_cause_10_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MASTER_OFF && posted);
+  c_cause_10_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_MASTER_OFF && !posted);
+  c_cause_11_non_posted :
+  cover property (@(posedge i_clk) error && cause == CAUSE_BAD_FUNCTION && !posted);
 
   // A completion is unexpected either in rx, with no reader, or in the tag tracker
   c_cause_9_completion :

@@ -5,7 +5,7 @@ module tnb_cover_cplq (
     input logic       i_raise_cor,
     input logic       i_raise_nonfatal,
     input logic       i_raise_fatal,
-    input logic [2:0] i_open_kinds  // message kinds that are not pending, by kind
+    input logic [2:0] i_open_kinds       // message kinds that are not pending, by kind
 );
 
   localparam int KIND_COR = 0;

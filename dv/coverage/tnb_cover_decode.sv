@@ -12,9 +12,9 @@ module tnb_cover_decode
   localparam logic [2:0] MPS_128 = 3'd0;
   localparam logic [2:0] MPS_256 = 3'd1;
 
-  tlp_dw0_t                header;
-  logic     [LENGTH_W:0]   length_dw;
-  logic                    write;
+  tlp_dw0_t              header;
+  logic     [LENGTH_W:0] length_dw;
+  logic                  write;
 
   assign header = tlp_dw0_t'(i_hdr[0]);
   assign length_dw = (header.length == '0) ? (LENGTH_W + 1)'(1024) : {1'b0, header.length};

@@ -2,15 +2,16 @@
 module tnb_cover_rx
   import tnb_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_link_up,
-    input logic [DATA_W-1:0] i_tdata,
-    input logic              i_tlast,
-    input logic              i_tvalid,
-    input logic              i_tready,
-    input logic              i_np_grant,
-    output logic             o_inside               // a TLP has started and not ended
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_link_up,
+    input  logic [DATA_W-1:0] i_tdata,
+    input  logic              i_tlast,
+    input  logic              i_tvalid,
+    input  logic              i_tready,
+    input  logic              i_np_grant,
+    input  logic              i_release_tlp,  // a TLP was presented on an RX at reset release
+    output logic              o_inside        // a TLP has started and not ended
 );
 
   localparam int BEAT_COUNT_W = 8;
@@ -38,8 +39,11 @@ module tnb_cover_rx
   logic [BEAT_COUNT_W-1:0] expected_r;
   logic [BEAT_COUNT_W-1:0] expected;
 
-  assign expected = fmt_has_data(header.fmt) ?
-      BEAT_COUNT_W'(length_beats(header.length)) + 1'b1 : BEAT_COUNT_W'(1);
+  assign expected = fmt_has_data(
+      header.fmt
+  ) ? BEAT_COUNT_W'(length_beats(
+      header.length
+  )) + 1'b1 : BEAT_COUNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_link_up) begin
@@ -123,7 +127,7 @@ module tnb_cover_rx
   c_rx_tlp_at_reset_release :
   cover property (@(posedge i_clk) seen_reset_r && !rst_n_r && i_rst_n && i_tvalid);
   c_read_at_first_grant :
-  cover property (@(posedge i_clk) rx_up && granted_r && !np_taken_r &&
+  cover property (@(posedge i_clk) rx_up && i_release_tlp && granted_r && !np_taken_r &&
       (grant_age_r <= BEAT_COUNT_W'(GRANT_WAIT_MAX)) && i_tvalid && !inside_r && non_posted);
 
 endmodule

@@ -25,29 +25,32 @@ module tnb_cover_top
   // RX STREAMS
   logic a_inside;
   logic b_inside;
+  logic release_tlp_r;
 
   tnb_cover_rx u_rx_a (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_link_up (i_a_link_up),
-      .i_tdata   (i_a_rx_tdata),
-      .i_tlast   (i_a_rx_tlast),
-      .i_tvalid  (i_a_rx_tvalid),
-      .i_tready  (i_a_rx_tready),
-      .i_np_grant(i_a_np_grant),
-      .o_inside  (a_inside)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_up    (i_a_link_up),
+      .i_tdata      (i_a_rx_tdata),
+      .i_tlast      (i_a_rx_tlast),
+      .i_tvalid     (i_a_rx_tvalid),
+      .i_tready     (i_a_rx_tready),
+      .i_np_grant   (i_a_np_grant),
+      .i_release_tlp(release_tlp_r),
+      .o_inside     (a_inside)
   );
 
   tnb_cover_rx u_rx_b (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_link_up (i_b_link_up),
-      .i_tdata   (i_b_rx_tdata),
-      .i_tlast   (i_b_rx_tlast),
-      .i_tvalid  (i_b_rx_tvalid),
-      .i_tready  (i_b_rx_tready),
-      .i_np_grant(i_b_np_grant),
-      .o_inside  (b_inside)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_link_up    (i_b_link_up),
+      .i_tdata      (i_b_rx_tdata),
+      .i_tlast      (i_b_rx_tlast),
+      .i_tvalid     (i_b_rx_tvalid),
+      .i_tready     (i_b_rx_tready),
+      .i_np_grant   (i_b_np_grant),
+      .i_release_tlp(release_tlp_r),
+      .o_inside     (b_inside)
   );
 
   // RESET IN MID TRAFFIC
@@ -70,7 +73,20 @@ module tnb_cover_top
     tx_held_r <= (i_a_tx_tvalid && !i_a_tx_tready) || (i_b_tx_tvalid && !i_b_tx_tready);
   end
 
+  logic reset_starts;
+
+  assign reset_starts = seen_reset_r && rst_n_r && !i_rst_n;
+
+  // The read at the first grant counts only after a reset whose release met a TLP on an RX
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_tlp_r <= 1'b0;
+    end else if (!rst_n_r && (i_a_rx_tvalid || i_b_rx_tvalid)) begin
+      release_tlp_r <= 1'b1;
+    end
+  end
+
   c_reset_both_rx_inside_tx_held :
-  cover property (@(posedge i_clk) seen_reset_r && rst_n_r && !i_rst_n && a_inside && b_inside && tx_held_r);
+  cover property (@(posedge i_clk) reset_starts && a_inside && b_inside && tx_held_r);
 
 endmodule
