@@ -201,6 +201,7 @@ summary:
 COVERAGE_THRESHOLD := 90
 
 coverage: $(if $(filter test,$(MAKECMDGOALS)),test,coverage-check)
+	@:
 
 coverage-check:
 	@rm -f $(BUILD)/status/coverage

@@ -667,6 +667,145 @@ Mutation
 
 ``dv/mutants/mutants.tsv`` holds the one-line faults drawn so far with ``dv/mutants/draw.py`` and ``make mutants`` runs each against its test. Rows are drawn per unit when the unit's tests first pass: rx, xlat, ord, cfg and egr with the posted path, npt and a second ord row with the read path. Row m04 left the table when its line, the rx ``length_flagged`` register, was removed. Row m13 left the table when the cfg read mux it changed was rewritten as an if chain with the message registers. Rows whose statement moved to another line or file were re-pointed to the same statement (m16 now sits in ``tnb_egr_stage.sv``, m15 in ``tnb_egr_tx.sv``, m01 in ``tnb_rx_beats.sv``, m05 in ``tnb_rx_route.sv`` and m02 in ``tnb_rx_output.sv``), and rows m02 and m17, whose statements gained a term (the rx function reset flush and the egress credit advance), keep their operator on the changed statement. Row m01 is waived as equivalent, with its reason in the table. Rows m27 to m29 (containment), m30 and m31 (message unit) and m32 (cfg, in place of m13) were drawn when those units' tests first passed, which brings the table to 30 rows, 16 in control logic.
 
+Coverage
+--------
+
+Coverage is collected on the same Verilator builds that ``make test`` runs, so there is no second regression. Both groups are compiled with ``--coverage-line --coverage-user``, and each module run writes its own data file, ``build/results/<module>/coverage.dat`` (``+verilator+coverage+file+``). ``make coverage`` merges these files with ``verilator_coverage --write`` and ``dv/coverage/check.py`` reads the merged file, writes ``build/coverage/summary.txt``, ``uncovered.txt`` and ``excluded.txt``, and sets ``build/status/coverage``. On the CI command line it comes after ``test`` (``make -k lint elab mutants test coverage``), and the check then runs once the simulations have finished and is counted in the test summary. ``SIM_COVERAGE=0`` builds without instrumentation. The variable is not called ``COVERAGE`` because cocotb turns on coverage of the Python code whenever that name is in the environment.
+
+The check fails when the line or the branch figure is below 90 %, when a cover point of the test plan was not hit, when a module that was due to run left no data file, or when an exclusion matches no point. We count over ``rtl/`` only, with these rules:
+
+- A point that differs only in its hierarchy (side A and side B, the top and the ``tnb_npt`` unit testbench) is one point, and it is hit when any of its instances was hit.
+- A branch point is an arm of an ``if``, ``else if`` or ``case``, or of a conditional operator.
+- A line is a source line in the span of at least one point, and it is covered when every point whose span holds it was hit.
+
+Instrumentation leaves the cycle counts unchanged. Three modules run side by side with and without it, on the shared machine, took:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - module
+     - without
+     - with coverage
+     - cost
+   * - ``test_posted``
+     - 82 s
+     - 88 s
+     - 7 %
+   * - ``test_errors``
+     - 120 s
+     - 132 s
+     - 10 %
+   * - ``test_reads``
+     - 99 s
+     - 102 s
+     - 4 %
+
+The top build took 2 min 43 s with coverage and 1 min 25 s without, at different loads. The whole ``make test`` with coverage took 16 min 45 s of wall time with three simulations at a time.
+
+Figures
+~~~~~~~
+
+The figures of ``make coverage`` after the whole ``make test`` with coverage (122 tests passed, one known failure, one skipped), for the whole design and every file below 100 %:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - file
+     - lines
+     - branches
+   * - whole design
+     - 99.5 % (3,054 of 3,070)
+     - 99.2 % (1,189 of 1,199)
+   * - ``tnb_npt_tags.sv``
+     - 98.0 % (242 of 247)
+     - 97.5 % (115 of 118)
+   * - ``tnb_cfg.sv``
+     - 98.1 % (106 of 108)
+     - 97.5 % (39 of 40)
+   * - ``tnb_npt_emit_data.sv``
+     - 98.3 % (114 of 116)
+     - 97.6 % (40 of 41)
+   * - ``tnb_cfg_regs.sv``
+     - 98.6 % (141 of 143)
+     - 98.4 % (60 of 61)
+   * - ``tnb_cont.sv``
+     - 98.8 % (163 of 165)
+     - 97.9 % (47 of 48)
+   * - ``tnb_cfg_space.sv``
+     - 99.2 % (239 of 241)
+     - 97.6 % (81 of 83)
+   * - ``tnb_npt_emit.sv``
+     - 99.6 % (263 of 264)
+     - 99.3 % (140 of 141)
+
+Every other file is at 100 %. All 39 cover properties of the plan were hit and the three tests that assert their points passed. Files that other units are changing will move these figures a little from run to run.
+
+Cover points of the test plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points of the Cover points table are counted by cover properties in ``dv/coverage``, compiled into the top build through ``dv/coverage/tnb_cover.f`` and bound into ``tnb_top``, ``tnb_cfg``, ``tnb_cfg_space``, ``tnb_cfg_cplq`` and ``tnb_rx_decode``. The stream points are taken from the top ports, where a tracker follows each RX TLP from its header to ``tlast`` and compares the beats with Length. ``dv/coverage/cover_points.txt`` lists the properties of each row. The three rows that their tests assert are checked by the outcome of that test instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - cover point
+     - counted by
+   * - every cause that applies, posted and non-posted
+     - ``c_cause_<n>_posted`` and ``_non_posted`` for causes 1 to 8 and 10, ``c_cause_11_non_posted`` and ``c_cause_9_completion``. Cause 12 is not in the error table of the specification.
+   * - ERR_COR, ERR_NONFATAL and ERR_FATAL sent and held back
+     - ``c_err_<kind>_sent`` and ``c_err_<kind>_held_back``
+   * - a second error of a class while its message is pending
+     - ``c_err_<kind>_while_pending``, for all three kinds
+   * - Length against beat count
+     - ``c_length_early_posted``, ``c_length_late_posted``, ``c_length_early_non_posted``, ``c_length_late_non_posted``
+   * - Max_Payload_Size 128, 256 and a code above 256
+     - ``c_over_mps_128``, ``c_over_mps_256``, ``c_over_mps_code_above_256`` (a write over the size in effect)
+   * - global reset in mid traffic
+     - ``c_reset_both_rx_inside_tx_held``
+   * - a TLP at reset release and a read at the first grant
+     - ``c_rx_tlp_at_reset_release``, and ``c_read_at_first_grant`` (a non-posted header within three cycles of the first grant, after a release that met a TLP)
+   * - all 32 grants in use, one write of posted data credit, 32 one-beat TLPs waiting
+     - the tests named in the table, which must pass
+
+Exclusions
+~~~~~~~~~~
+
+Points are left out by ``dv/coverage/exclusions.txt``, which names a file and a pattern on the source line, or the ``ifndef SYNTHESIS`` blocks, with the reason. The RTL carries no coverage pragma.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - points
+     - reason
+   * - ``ifndef SYNTHESIS`` blocks of every file
+     - code that only feeds the concurrent assertions (shadow counters and expected values), not built into the chip
+   * - ``length_credits`` in ``tnb_pkg.sv``
+     - the helper has no caller in the current units
+   * - the ``BAR4_MASK`` condition of the BAR4 low DW write in ``tnb_cfg_space.sv``
+     - with 64 GB segments BAR4 spans 2^44 bytes, so no bit of its low DW is writable and the condition is constant false in this build
+   * - the zero-timeout guard in ``tnb_npt_wheel.sv``
+     - ``CPL_TIMEOUT`` is clamped to 1 to 50,000 and resets to 50,000, so the wheel never sees zero
+   * - the ``is_4dw`` arm of ``hdr_address`` in ``tnb_rx.sv``
+     - Verilator 5.052 never counts an ``if`` arm that ends in a ``return`` inside a function (checked on a small design), and 4 DW headers pass through this function in every posted test
+
+Uncovered areas
+~~~~~~~~~~~~~~~
+
+The points left uncovered, in terms of the specification:
+
+- an Initiate Function Level Reset written while earlier local completions to the same host (configuration or BAR0 read answers held by TX backpressure) still wait, so the reset must wait for the write's own completion behind them;
+- a configuration write to BAR0 (0x10 or 0x14) with byte enables other than 0xF;
+- saturation of the error counters and of ``CONT_DROPPED`` at all ones, which takes 2^32 events (see Not checked);
+- a far UR or CA completion accepted in the same cycle as a containment event of the requester's side;
+- a far link down or hot reset while a tag whose read was already given the synthesized answer (by a timeout, for example) is still orphaned or in quarantine;
+- after a containment event, a far completion whose Length and beat count disagree, for a piece that had all its data when the event came, of a read that is not given the synthesized answer.
+
+Two ``default`` arms of full ``case`` statements in the tag tracker emission (``tnb_npt_emit.sv`` and ``tnb_npt_emit_data.sv``) are unreachable and are left in the figures.
+
 Not checked
 -----------
 
