@@ -13,6 +13,7 @@ module tnb_cfg
     input  logic                          i_func_reset,
     input  logic                          i_event,
     input  logic                          i_fail,              // own side failed in the event
+    input  logic                          i_fail_link,         // by link down or hot reset
     input  logic                          i_loc_valid,
     input  loc_req_t                      i_loc_req,
     output logic                          o_loc_release,
@@ -340,7 +341,7 @@ module tnb_cfg
   // INITIATE FUNCTION LEVEL RESET
   // Local completions leave in order, so the write's own completion is the one that starts after
   // every completion accepted before it. In flight counts completions from acceptance until their
-  // header starts, and none is left after a drop.
+  // header starts. A drop leaves only the completions it spares.
   localparam int FLIGHT_W = $clog2(2 * LOCAL_CPL_DEPTH + 1);
 
   logic [FLIGHT_W-1:0] in_flight_r;
@@ -351,18 +352,33 @@ module tnb_cfg
   logic [FLIGHT_W-1:0] flr_ahead_nxt;
   logic                flr_started;
   logic                init_flr_r;
+  logic                flr_event_r;  // the event of this reset is acted on now
+  logic                flr_covered;
+  logic                covered_r;  // stage 1 of a covered write
+  logic [FLIGHT_W-1:0] covered_count_r;  // covered completions accepted
+  logic [FLIGHT_W-1:0] covered_count_nxt;
+  logic                drop_spare;
 
   assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
 
+  // A later Initiate FLR write, up to the cycle before the event of the first, is covered by the
+  // first reset. Its completion is held in the queue through that event and sent after the
+  // reset, so it starts no reset of its own.
+  assign flr_covered = init_flr_write && (flr_wait_r || init_flr_r);
+
+  // Only the event of this reset spares the covered completions. A link down or hot reset in the
+  // same cycle drops them with the rest, because the host will not see them.
+  assign drop_spare  = drop && flr_event_r && !i_fail_link;
+
   always_comb begin
+    covered_count_nxt = covered_count_r + FLIGHT_W'(flr_covered);
+    in_flight_nxt     = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
     if (drop) begin
-      in_flight_nxt = '0;
-    end else begin
-      in_flight_nxt = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
+      covered_count_nxt = '0;
+      in_flight_nxt     = drop_spare ? covered_count_r : '0;
     end
   end
 
-  // A second Initiate FLR write while one waits is completed without starting its own reset
   always_comb begin
     flr_wait_nxt  = flr_wait_r;
     flr_ahead_nxt = flr_ahead_r;
@@ -371,7 +387,7 @@ module tnb_cfg
     end else if (flr_wait_r && i_cpl_started) begin
       flr_ahead_nxt = flr_ahead_r - 1'b1;
     end
-    if (init_flr_write && !flr_wait_nxt) begin
+    if (init_flr_write && !flr_covered) begin
       flr_wait_nxt  = 1'b1;
       flr_ahead_nxt = in_flight_r - FLIGHT_W'(i_cpl_started);
     end
@@ -382,9 +398,17 @@ module tnb_cfg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_flight_r <= '0;
+      in_flight_r     <= '0;
+      covered_count_r <= '0;
     end else begin
-      in_flight_r <= in_flight_nxt;
+      in_flight_r     <= in_flight_nxt;
+      covered_count_r <= covered_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_loc_valid) begin
+      covered_r <= flr_covered;
     end
   end
 
@@ -393,10 +417,12 @@ module tnb_cfg
       flr_wait_r  <= 1'b0;
       flr_ahead_r <= '0;
       init_flr_r  <= 1'b0;
+      flr_event_r <= 1'b0;
     end else begin
       flr_wait_r  <= flr_wait_nxt;
       flr_ahead_r <= flr_ahead_nxt;
       init_flr_r  <= flr_started && !drop;
+      flr_event_r <= init_flr_r && !drop;
     end
   end
 
@@ -407,6 +433,8 @@ module tnb_cfg
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_drop             (drop),
+      .i_drop_spare       (drop_spare),
+      .i_hold             (i_func_reset),
       .i_push_next        (cpl_valid_nxt),
       .i_push             (cpl_valid_r),
       .i_push_requester_id(requester_id_r),
@@ -425,6 +453,7 @@ module tnb_cfg
       .i_push_locked      (locked_r),
       .i_push_status      (status_r),
       .i_push_has_data    (has_data_r),
+      .i_push_keep        (covered_r),
       .i_push_data        (read_data),
       .i_id               (o_cfg_state.id),
       .o_cpl_valid        (o_cpl_valid),
@@ -509,6 +538,26 @@ module tnb_cfg
   a_no_flr_after_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |=> !flr_wait_r && !o_init_flr);
 
+  a_fail_link_with_fail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_link |-> i_fail);
+
+  // The reset of an Initiate FLR is the event acted on two cycles after its completion started
+  a_flr_event_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flr_event_r |-> drop);
+
+  a_covered_starts_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flr_covered && !i_func_reset |=> flr_wait_r == $past(
+      flr_wait_r && !flr_started && !drop
+  ));
+
+  a_covered_before_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      covered_count_r != '0 |-> flr_wait_r || init_flr_r || flr_event_r);
+
+  a_covered_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) covered_count_r <= in_flight_r);
+
   a_reg_write_message_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reg_write_en[0] |-> message_dw(
       o_reg_dw
@@ -521,7 +570,7 @@ module tnb_cfg
 
   a_cont_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_func_reset, i_event, i_fail, i_cpl_started}
+      {i_func_reset, i_event, i_fail, i_fail_link, i_cpl_started}
   ));
 
   a_unexp_valid_known :

@@ -5,6 +5,8 @@ module tnb_cfg_cplq
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_drop,               // own side failed in an event
+    input  logic                    i_drop_spare,         // the drop keeps the covered entries
+    input  logic                    i_hold,               // function reset, nothing is offered
     input  logic                    i_push_next,          // a push enters the stage before i_push
     input  logic                    i_push,
     input  logic     [        15:0] i_push_requester_id,
@@ -23,6 +25,7 @@ module tnb_cfg_cplq
     input  logic                    i_push_locked,
     input  logic     [         2:0] i_push_status,
     input  logic                    i_push_has_data,
+    input  logic                    i_push_keep,          // covered Initiate FLR write
     input  logic     [        63:0] i_push_data,
     input  logic     [        15:0] i_id,
     output logic                    o_cpl_valid,
@@ -53,6 +56,7 @@ module tnb_cfg_cplq
     logic        locked;
     logic        has_data;
     logic        two_dw;
+    logic        keep;
     logic [63:0] data;
   } cpl_entry_t;
 
@@ -130,6 +134,13 @@ module tnb_cfg_cplq
     push_entry.has_data      = i_push_has_data;
     push_entry.two_dw        = (i_push_length == LENGTH_TWO);
     push_entry.data          = i_push_data;
+    push_entry.keep          = i_push_keep;
+
+    // A kept completion has no data and carries the ID of the write, because the function
+    // reset clears the ID before the completion is sent.
+    if (i_push_keep) begin
+      push_entry.data = 64'(i_id);
+    end
   end
 
   logic cpl_head_valid;
@@ -158,28 +169,40 @@ module tnb_cfg_cplq
   // discarded. Those are the oldest entries, so they are popped from the head one per cycle and
   // hidden from the egress meanwhile. Each returns its local entry as it goes, and a completion
   // the egress pops in the drop cycle returns its entry at that pop as usual.
+  //
+  // A kept entry waits hidden at the head until the drop of its reset. That drop spares it, so
+  // the walk stops at it until the egress has taken it after the function reset, then goes on.
   logic [CPL_COUNT_W-1:0] drop_left_r;
   logic [CPL_COUNT_W-1:0] drop_left_nxt;
+  logic                   drop_spare_r;
+  logic                   walking;
+  logic                   head_spared;
   logic                   drop_pop;
 
-  assign drop_pop    = (drop_left_r != '0) && cpl_head_valid;
+  assign walking     = (drop_left_r != '0);
+  assign head_spared = walking && drop_spare_r && head_entry.keep;
+  assign drop_pop    = walking && cpl_head_valid && !head_spared;
   assign cpl_pop     = i_cpl_pop || drop_pop;
-  assign o_cpl_valid = cpl_head_valid && (drop_left_r == '0);
+  assign o_cpl_valid = cpl_head_valid && (walking ? (head_spared && !i_hold) : !head_entry.keep);
 
   always_comb begin
     if (i_drop) begin
       drop_left_nxt = cpl_count + CPL_COUNT_W'(i_push) - CPL_COUNT_W'(cpl_pop) +
           CPL_COUNT_W'(i_push_next);
     end else begin
-      drop_left_nxt = drop_left_r - CPL_COUNT_W'(drop_pop);
+      drop_left_nxt = drop_left_r - CPL_COUNT_W'(drop_pop || (walking && i_cpl_pop));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_left_r <= '0;
+      drop_left_r  <= '0;
+      drop_spare_r <= 1'b0;
     end else begin
       drop_left_r <= drop_left_nxt;
+      if (i_drop) begin
+        drop_spare_r <= i_drop_spare;
+      end
     end
   end
 
@@ -206,7 +229,7 @@ module tnb_cfg_cplq
     end
 
     cpl_dw1               = '0;
-    cpl_dw1.completer_id  = i_id;
+    cpl_dw1.completer_id  = head_entry.keep ? head_entry.data[15:0] : i_id;
     cpl_dw1.status        = head_entry.status;
     cpl_dw1.byte_count    = head_entry.byte_count;
 
@@ -360,7 +383,22 @@ module tnb_cfg_cplq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_pop |-> o_cpl_valid);
 
   a_drop_hides_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_left_r != '0 |-> !o_cpl_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walking && !head_spared |-> !o_cpl_valid);
+
+  a_kept_hidden_until_spared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cpl_head_valid && head_entry.keep && !head_spared |-> !o_cpl_valid);
+
+  a_spared_hidden_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold && head_spared |-> !o_cpl_valid);
+
+  a_kept_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push && i_push_keep |-> !i_push_has_data && i_push_status == CPL_SC);
+
+  a_spare_only_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_spare |-> i_drop);
 
   a_drop_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
