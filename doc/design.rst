@@ -404,7 +404,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - unit
      - what it does
    * - rx X
-     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in the pipeline.
+     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in S0 or S1 and no blocked window or peer TLP in S2 to S4.
    * - xlat X
      - ``i_func_reset`` clears the segment VALID bits and the requester-ID table (already built).
    * - ord XY

@@ -146,8 +146,10 @@ module tnb_rx
   logic s2_valid;
   logic s2_blocked;
   logic s2_cfg_write;
+  logic s2_traffic;
   logic s3_valid;
   logic s3_blocked;
+  logic s3_traffic;
   logic s3_cfg_write;
   logic s3_has_pld;
   logic s4_valid;
@@ -155,6 +157,7 @@ module tnb_rx
   logic s4_cfg_write;
   logic s4_blocked;
   logic s4_blocked_now;
+  logic s4_traffic;
 
   assign s0_dw0 = s0_hdr_r[0];
   assign s0_cfg_write = is_cfg_write(s0_dw0.fmt, s0_dw0.kind);
@@ -269,8 +272,10 @@ module tnb_rx
       .o_s2_valid         (s2_valid),
       .o_s2_blocked       (s2_blocked),
       .o_s2_cfg_write     (s2_cfg_write),
+      .o_s2_traffic       (s2_traffic),
       .o_valid            (s3_valid),
       .o_blocked          (s3_blocked),
+      .o_traffic          (s3_traffic),
       .o_hdr              (s3_hdr),
       .o_data             (s3_data),
       .o_has_pld          (s3_has_pld),
@@ -375,15 +380,19 @@ module tnb_rx
       .o_s4_cfg_write      (s4_cfg_write),
       .o_s4_blocked        (s4_blocked),
       .o_s4_blocked_now    (s4_blocked_now),
+      .o_s4_traffic        (s4_traffic),
       .o_cpl_clean         (cpl_clean),
       .o_cont_drop         (cont_drop)
   );
 
   // CONTAINMENT
+  // From S2 on only window and peer TLPs count, so that configuration and BAR0 accesses while
+  // contained, CONT_STATUS reads among them, do not hold the flush open.
   assign o_idle = !skip &&
       !((s0_valid_r && (s0_blocked_r || i_epoch)) || (s1_valid_r && (s1_blocked_r || i_epoch)) ||
-        (s2_valid && (s2_blocked || i_epoch)) || (s3_valid && (s3_blocked || i_epoch)) ||
-        (s4_valid && s4_blocked_now));
+        (s2_valid && (s2_blocked || i_epoch) && s2_traffic) ||
+        (s3_valid && (s3_blocked || i_epoch) && s3_traffic) ||
+        (s4_valid && s4_blocked_now && s4_traffic));
 
   // READY
   logic hold_nxt;
@@ -520,7 +529,7 @@ module tnb_rx
 
   a_idle_means_nothing_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_idle |-> !skip && !(s4_valid && s4_blocked) && !(s0_valid_r && s0_blocked_r));
+      o_idle |-> !skip && !(s4_valid && s4_blocked && s4_traffic) && !(s0_valid_r && s0_blocked_r));
 `endif
 
 endmodule

@@ -73,6 +73,7 @@ module tnb_rx_output
     output logic o_s4_cfg_write,
     output logic o_s4_blocked,
     output logic o_s4_blocked_now,
+    output logic o_s4_traffic,  // window or peer TLP
     output logic o_cpl_clean,  // completion leaves S4 with its Length kept
     output logic o_cont_drop  // counted write dropped by containment, without a log
 );
@@ -324,6 +325,7 @@ module tnb_rx_output
   assign o_s4_cfg_write = s4_cfg_write_r;
   assign o_s4_blocked = s4_blocked_r;
   assign o_s4_blocked_now = s4_blocked_now;
+  assign o_s4_traffic = s4_counted || s4_read_r;
   assign o_cpl_clean = s4_out && s4_completion_r && !s4_error;
   assign o_cont_drop = s4_out && s4_dropped && !s4_error;
 

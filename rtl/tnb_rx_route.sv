@@ -35,8 +35,10 @@ module tnb_rx_route
     output logic o_s2_valid,
     output logic o_s2_blocked,
     output logic o_s2_cfg_write,
+    output logic o_s2_traffic,  // window or peer TLP
     output logic o_valid,  // S3
     output logic o_blocked,
+    output logic o_traffic,
     output tlp_hdr_t o_hdr,
     output logic [63:0] o_data,  // payload DWs, or the BAR0 table read
     output logic o_has_pld,
@@ -344,9 +346,11 @@ module tnb_rx_route
   assign o_s2_valid = s2_valid_r;
   assign o_s2_blocked = s2_blocked_r;
   assign o_s2_cfg_write = s2_cfg_write_r;
+  assign o_s2_traffic = s2_window_r || s2_peer_r;
 
   assign o_valid = s3_valid_r;
   assign o_blocked = s3_blocked_r;
+  assign o_traffic = s3_window_r || s3_peer_r;
   assign o_hdr = s3_hdr_r;
   assign o_data = s3_local_data;
   assign o_has_pld = s3_has_pld_r;
