@@ -740,7 +740,7 @@ On every event:
 - Every posted write in either direction whose header has not started on its TX is dropped and counted in ``CONT_DROPPED``. This includes doorbell and scratchpad writes toward the peer. A write split in two for a far Max_Payload_Size of 128 whose first part has started sends its second part if its destination is live and is dropped and counted if its destination failed.
 - Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
-- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent. A second Initiate Function Level Reset written while the first waits for its completion is completed as usual and starts no reset of its own, because the reset of the first covers it.
+- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent. A second Initiate Function Level Reset written while the first waits for its completion, or in the cycle that completion starts or the next, starts no reset of its own, because the reset of the first covers it. Its completion, with the Completer ID from before the reset, is sent once that reset ends, unless a link down or hot reset of the side comes first.
 - On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
 - TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response. Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
 - Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
@@ -751,7 +751,7 @@ The event record is the first event's ``CONT_CAUSE`` and the header of the first
 Re-arm
 ~~~~~~
 
-While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
+While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no window or peer TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. Configuration and BAR0 accesses, which are served while contained, do not hold it open, except in the two cycles after their header beat is taken on RX, before their BAR is matched. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
 
 Tags held after an FLR or an egress stall stay held across re-arm until their completion arrives (and is dropped) or their timeout and quarantine end.
 
