@@ -4,6 +4,8 @@ SHELL := bash
 
 BUILD ?= build
 FILELIST ?= rtl/tnb.f
+# Concurrent forms of the formal properties, bound into the units of every simulation build
+SIM_PROPS ?= dv/formal/props.f
 TOPLEVEL ?= tnb_top
 TESTS ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
@@ -30,10 +32,10 @@ list_files = $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*[-+]/d' $(1) 2>/dev/n
 .PHONY: help lint elab build test model mutants clean summary coverage coverage-check
 
 help:
-	@echo "make -k lint elab mutants test coverage    CI checks"
+	@echo "make -k lint elab formal mutants test coverage    CI checks"
 	@echo "make test MODULE=test_x [TESTCASE=name] [WAVES=1]"
 	@echo "make coverage    after make test, or after it on the same command line"
-	@echo "make model | synth | pnr | mutants [MUTANTS='m01 m02'] | clean"
+	@echo "make formal | model | synth | pnr | mutants [MUTANTS='m01 m02'] | clean"
 
 # LINT
 # slang runs with every warning enabled except these:
@@ -117,7 +119,7 @@ ALL_MODULES := $(sort $(basename $(notdir $(wildcard $(TESTS)/test_*.py))))
 SELECTED := $(if $(MODULE),$(subst $(comma),$(space),$(MODULE)),$(ALL_MODULES))
 UNKNOWN_MODULES := $(filter-out $(ALL_MODULES),$(SELECTED))
 RESULTS := $(BUILD)/results
-CHECKS := $(filter lint elab mutants coverage,$(MAKECMDGOALS))
+CHECKS := $(filter lint elab formal mutants coverage,$(MAKECMDGOALS))
 
 # cocotb locations, looked up once and only when a test is built
 COCOTB_SHARE = $(eval COCOTB_SHARE := $(shell cocotb-config --share 2> /dev/null))$(COCOTB_SHARE)
@@ -138,7 +140,7 @@ seed_of = $(shell printf '%s' '$(SEED):$(1)' | cksum | awk '{ print $$1 % 214748
 define group_rules
 $(1)_RUN := $$(filter $$(SELECTED),$$($(1)_MODULES))
 $(1)_BINARY := $$($(1)_DIR)/Vtop
-$(1)_LISTS := $$($(1)_FILELIST) $$(if $$(filter 1,$$(SIM_COVERAGE)),$$($(1)_COVER))
+$(1)_LISTS := $$($(1)_FILELIST) $$(SIM_PROPS) $$(if $$(filter 1,$$(SIM_COVERAGE)),$$($(1)_COVER))
 
 $$($(1)_DIR)/flags.txt: FORCE
 	@mkdir -p $$(@D)
@@ -235,4 +237,4 @@ mutants:
 	  --status $(BUILD)/status/mutants $(MUTANTS)
 
 clean:
-	rm -rf $(foreach group,$(GROUPS),$($(group)_DIR)) $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/status $(BUILD)/mutants $(BUILD)/syn $(BUILD)/coverage
+	rm -rf $(foreach group,$(GROUPS),$($(group)_DIR)) $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/status $(BUILD)/mutants $(BUILD)/syn $(BUILD)/coverage $(BUILD)/formal

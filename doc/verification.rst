@@ -636,7 +636,7 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - prove, k-induction depth 2
      - passed
      - 55 s
-   * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor
+   * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed

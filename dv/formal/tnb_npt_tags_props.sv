@@ -16,7 +16,12 @@ module tnb_npt_tags_props
     input logic             i_written_legal,     // buffer reports parts in order
     input logic             i_release_legal,     // emission releases held tags only
     input logic             i_desc_valid,
-    input logic [TAG_W-1:0] i_desc_head
+    input logic [TAG_W-1:0] i_desc_head,
+    input logic [ TAGS-1:0] i_read_gen,          // answer generation, moved on by a recall
+    input logic             i_take,              // emission took a descriptor
+    input logic [TAG_W-1:0] i_take_tag,
+    input logic             i_commit,            // first completion chosen by the egress
+    input logic [TAG_W-1:0] i_commit_tag
 );
 
   // ISSUE HISTORY
@@ -33,31 +38,81 @@ module tnb_npt_tags_props
   end
 
   // ANSWERS PER READ
-  // A read is named by its head tag from the issue of its first piece
+  // A read is named by its head tag from the issue of its first piece. A recall withdraws the
+  // answer taken so far and moves the read's generation on, and the new descriptor may come in
+  // the first cycle the new generation shows.
   logic [TAGS-1:0] answered_r;
+  logic [TAGS-1:0] recalled_r;
+  logic [TAGS-1:0] gen_seen_r;
+  logic [TAGS-1:0] gen_flip;
+
+  assign gen_flip = i_read_gen ^ gen_seen_r;
 
   always_ff @(posedge i_clk) begin
+    gen_seen_r <= i_read_gen;
     for (int t = 0; t < TAGS; t++) begin
       if (!i_rst_n) begin
         answered_r[t] <= 1'b0;
+        recalled_r[t] <= 1'b0;
       end else if (i_issue_valid && i_issue_first && (i_tag == TAG_W'(t))) begin
         answered_r[t] <= 1'b0;
-      end else if (i_desc_valid && (i_desc_head == TAG_W'(t))) begin
-        answered_r[t] <= 1'b1;
+        recalled_r[t] <= 1'b0;
+      end else begin
+        if (i_desc_valid && (i_desc_head == TAG_W'(t))) begin
+          answered_r[t] <= 1'b1;
+        end else if (gen_flip[t]) begin
+          answered_r[t] <= 1'b0;
+        end
+        if (gen_flip[t]) begin
+          recalled_r[t] <= 1'b1;
+        end
       end
     end
   end
+
+  // EMISSION CONTRACT
+  // The emission takes only a descriptor it was given, once, and a first completion is chosen
+  // only for an answer it took, once. A recall withdraws the taken answer.
+  logic [TAGS-1:0] offered_r;
+  logic [TAGS-1:0] taken_r;
+  logic            take_legal;
+  logic            commit_legal;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TAGS; t++) begin
+      if (!i_rst_n || (i_issue_valid && i_issue_first && (i_tag == TAG_W'(t)))) begin
+        offered_r[t] <= 1'b0;
+        taken_r[t]   <= 1'b0;
+      end else begin
+        if (i_desc_valid && (i_desc_head == TAG_W'(t))) begin
+          offered_r[t] <= 1'b1;
+        end else if (i_take && (i_take_tag == TAG_W'(t))) begin
+          offered_r[t] <= 1'b0;
+        end
+        if (i_take && (i_take_tag == TAG_W'(t))) begin
+          taken_r[t] <= 1'b1;
+        end else if (gen_flip[t] || (i_commit && (i_commit_tag == TAG_W'(t)))) begin
+          taken_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign take_legal = !i_take || offered_r[i_take_tag];
+  assign commit_legal = !i_commit || (taken_r[i_commit_tag] && !gen_flip[i_commit_tag]);
 
   // RULES
   logic shown_free;
   logic shown_short;
   logic issued_not_shown;
   logic one_answer;
+  logic one_recall;
 
   assign shown_free = !i_tag_ready || i_shown_idle;
   assign shown_short = !i_tag_ready || i_ext_tag || (i_tag < TAG_W'(SHORT_TAGS));
   assign issued_not_shown = !issued_r || !i_tag_ready || (i_tag != issued_tag_r);
-  assign one_answer = !i_desc_valid || !answered_r[i_desc_head];
+  assign one_answer = !i_desc_valid || !answered_r[i_desc_head] || gen_flip[i_desc_head];
+  assign one_recall = (gen_flip & recalled_r) == '0;
 
 `ifdef FORMAL
   // Proofs start in reset
@@ -81,6 +136,8 @@ module tnb_npt_tags_props
       u_abort_legal : assume (i_abort_legal);
       u_written_legal : assume (i_written_legal);
       u_release_legal : assume (i_release_legal);
+      u_take_legal : assume (take_legal);
+      u_commit_legal : assume (commit_legal);
 `endif
     end
   end
@@ -92,6 +149,7 @@ module tnb_npt_tags_props
       p_issued_not_shown : assert (issued_not_shown);
 `ifdef TNB_FORMAL_SIBLINGS
       p_one_answer : assert (one_answer);
+      p_one_recall : assert (one_recall);
       c_answer : cover (i_desc_valid);
 `endif
     end
@@ -104,6 +162,9 @@ module tnb_npt_tags_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_legal && i_started_legal && i_abort_legal && i_written_legal && i_release_legal);
 
+  a_emission_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_legal && commit_legal);
+
   a_shown_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shown_free);
 
@@ -115,6 +176,9 @@ module tnb_npt_tags_props
 
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_answer);
+
+  a_one_recall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_recall);
 `endif
 
 endmodule
@@ -136,5 +200,10 @@ bind tnb_npt_tags tnb_npt_tags_props u_npt_tags_props (
     .i_release_legal(!i_release_valid || i_release_ans
         || (tag_state_r[i_release_tag] != TAG_IDLE)),
     .i_desc_valid   (o_desc_valid),
-    .i_desc_head    (o_desc.head_tag)
+    .i_desc_head    (o_desc.head_tag),
+    .i_read_gen     (o_read_gen),
+    .i_take         (i_take),
+    .i_take_tag     (i_take_tag),
+    .i_commit       (i_commit),
+    .i_commit_tag   (i_commit_tag)
 );

@@ -204,8 +204,8 @@ bind tnb_ord_queue tnb_ord_queue_props #(
     .i_head        (o_data),
     .i_pop         (i_pop),
     .i_count       (o_count),
-    .i_rd_ptr      (rd_ptr_r),
-    .i_wr_ptr      (wr_ptr_r),
+    .i_rd_ptr      (rd_ptr),
+    .i_wr_ptr      (wr_ptr),
     .i_eligible    (eligible_r),
     .i_entry       (entry_r)
 );
