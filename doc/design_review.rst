@@ -39,7 +39,7 @@ First review
      - A read whose last part has arrived and whose descriptor is queued also gets a synthesized response on the event, so the host gets two answers.
      - invariant broken
      - One state flop per tag decides between delivery and synthesis.
-     - test_npt.test_timeout_not_early_on_reused_tag (a last completion swept across its expiry gives one answer), test_npt.test_emission_bank_conflict, test_cont.test_link_down_with_completions_queued_toward_failed_side, test_cont.test_containment_bound_all_tags_and_budget (failing)
+     - test_npt.test_timeout_not_early_on_reused_tag (a last completion swept across its expiry gives one answer), test_npt.test_emission_bank_conflict, test_cont.test_link_down_with_completions_queued_toward_failed_side, test_cont.test_containment_bound_all_tags_and_budget
    * - 6
      - Segment VALID bits kept in SRAM start random and survive FLR and hot reset, so a write to an unprogrammed segment is forwarded with a random base.
      - data corruption
@@ -74,7 +74,7 @@ First review
      - In all-ones mode 128 outstanding 512-byte reads need 1,280 beats, past the 1,000-cycle containment bound.
      - target missed
      - A grant is given only while the cost of every accepted read's synthesized answer stays at or below 900 beats.
-     - test_read_budget (the budget), test_cont.test_containment_bound_all_tags_and_budget (its bound figures are met, and it fails on the answers already begun)
+     - test_read_budget (the budget), test_cont.test_containment_bound_all_tags_and_budget
 
 Second review
 -------------
@@ -117,4 +117,4 @@ Second review
      - In CA mode, 128 fully arrived 512-byte reads need 1,280 beats when the other link drops. In all-ones mode at MPS 128 a 4 KB read costs 96 beats, not 80.
      - target missed
      - Every read whose completion has not started gets the synthesized response, and the grant cost is computed from the near side's MPS.
-     - test_cont.test_containment_bound_all_tags_and_budget (its bound figures are met, and it fails on the answers already begun)
+     - test_cont.test_containment_bound_all_tags_and_budget, test_cont_races.test_answer_kind_for_queued_not_started
