@@ -175,7 +175,10 @@ endef
 
 $(foreach group,$(GROUPS),$(eval $(call group_rules,$(group))))
 
-RUNS := $(addprefix run-,$(foreach group,$(GROUPS),$($(group)_RUN)))
+# The longest modules start first, so that none of them is left running alone at the end
+LONG_MODULES := test_read_perf test_npt test_read_timeout test_perf test_reads test_errors test_posted
+RUN_MODULES := $(foreach group,$(GROUPS),$($(group)_RUN))
+RUNS := $(addprefix run-,$(filter $(RUN_MODULES),$(LONG_MODULES)) $(filter-out $(LONG_MODULES),$(RUN_MODULES)))
 
 # Simulators of the selected modules, built without running them
 build: $(foreach group,$(GROUPS),$(if $($(group)_RUN),$($(group)_BINARY)))
@@ -185,8 +188,11 @@ $(error no test module named $(UNKNOWN_MODULES) in $(TESTS))
 endif
 
 # Modules run TEST_JOBS at a time, each in its own simulator process
-test: build
+.PHONY: runs
+runs: build
 	$(if $(RUNS),@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(RUNS))
+
+test: runs
 	$(if $(filter coverage,$(CHECKS)),-@$(MAKE) --no-print-directory coverage-check)
 	@$(PYTHON) dv/results.py --results $(RESULTS) --tests $(TESTS) --known $(KNOWN_ISSUES) \
 	  --status $(BUILD)/status --checks "$(CHECKS)" --testcase "$(TESTCASE)" --modules "$(SELECTED)"
