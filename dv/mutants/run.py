@@ -131,6 +131,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "2")))
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs within one mutant build")
+    # A model at -Og compiles in about a third of the -Os time and runs its one test about 1.5 times
+    # slower, which is the shorter total for a single test
     parser.add_argument("--opt", default="-Og", help="C++ optimization of the model (--opt=-O2), empty for the default")
     parser.add_argument("--status", help="file that receives passed or failed")
     arguments = parser.parse_args()
