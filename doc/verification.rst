@@ -35,6 +35,10 @@ Running
      - one module
    * - ``make test MODULE=test_perf TESTCASE=test_posted_latency_unloaded_every_size``
      - one test of a module
+   * - ``make formal``
+     - every proof in ``dv/formal`` (see Formal)
+   * - ``make test coverage``
+     - the tests, then the line, branch and cover point figures (see Coverage)
    * - ``make summary``
      - the summary of what has run so far
 
@@ -630,17 +634,17 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - ``tnb_ord``, package sizes
      - bmc, depth 8
      - passed
-     - 21 s
+     - 26 s
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 55 s
+     - 52 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 108 s
+     - 133 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
@@ -649,14 +653,14 @@ Every proof starts in reset. The input constraints are the interface rules of th
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
-The last full run of ``make formal`` took 3 minutes 12 seconds of wall time on one core per proof.
+The last full run of ``make formal`` took about 3 minutes 45 seconds of wall time, one proof at a time.
 
 What is not proved:
 
 - ``tnb_ord`` is checked only to depth 8. Its arrival numbers never wrap and its queues never fill within that bound, and the retire pointer logic (retired flags and the pushed-number FIFO) is covered only there. The wrap is covered by the ``tnb_ord_queue`` proof, which takes the retire pointer as an input.
 - The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one and a completion's stamp trails it by at most four. These windows follow the design notes and are not checked in simulation.
 - Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
-- One answer per read is bounded. It assumes the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order).
+- One answer per read is bounded. It assumes the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order, a descriptor taken only once it was given and only once, and a first completion chosen only for an answer taken and not recalled).
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
 - The ``tnb_ord_queue`` induction reads the queue pointers, eligible flags and entries as invariants, so a rename of those signals must be followed in ``tnb_ord_queue_props.sv``.
 - The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
