@@ -36,7 +36,7 @@ Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on eac
 - BAR0 register file: identification, error log and counters, segment tables and requester-ID table, with table writes ordered exactly with the lookups of the same RX stream.
 - Malformed, unsupported, poisoned and refused TLPs handled as the error table of the specification gives, with Device Status bits and ERR_COR, ERR_NONFATAL and ERR_FATAL messages.
 - Far credit gating on cumulative counters with infinite flags, and the non-posted grant toward the controller.
-- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the answer had begun), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished.
+- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the egress had already chosen the read's first completion), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished.
 - Doorbells, scratchpads and MSI-X per side: peer doorbell and scratchpad writes travel the posted queue and are applied behind the writes sent before them, so the interrupt never passes its data. MSI-X table, PBA, vector and function masks.
 - A C header for the BAR0 map (`sw/tnb_regs.h`), checked by `make test` against the offsets of the specification.
 
@@ -49,8 +49,8 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | one 256-byte posted write every 5 cycles in each direction at once, 10,000 writes | 5.000 cycles per write in each direction (49,995 cycles from first to last header, 29.4 GB/s) | `make test`, test_perf.test_posted_throughput_both_directions |
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
-| every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 196 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget (prints the figures, then fails on the answers already begun, see Known issues) |
-| synthesis on ASAP7 at 575 MHz, slow corner, before placement, design with containment and messages before its last containment fixes (see doc/synthesis.rst) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
+| every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement, on an earlier version of the design (see doc/synthesis.rst and Known issues) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -59,17 +59,19 @@ Figures are counted in clock cycles by the testbench. The read figure is limited
 The test command is:
 
 ```
-make -k lint elab mutants test
+make -k lint elab formal mutants test coverage
 ```
 
-`.ci/run` installs what this needs into `build/` and runs that command from a clean clone. It needs Verilator 5.052, slang and Yosys (with read_slang) on PATH. The Python packages are pinned in `dv/requirements.txt`: cocotb 1.9.2, cocotbext-axi 0.1.28 and cocotbext-pcie 0.2.16. cocotb stays on the 1.9 series because cocotbext-pcie predates cocotb 2.
+`.ci/run` installs what this needs into `build/` and runs that command from a clean clone. It needs Verilator 5.052, slang, Yosys (with read_slang) and SymbiYosys with yices on PATH, and installs ccache, through which the simulator and mutant builds compile. The Python packages are pinned in `dv/requirements.txt`: cocotb 1.9.2, cocotbext-axi 0.1.28 and cocotbext-pcie 0.2.16. cocotb stays on the 1.9 series because cocotbext-pcie predates cocotb 2.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, waivers in `dv/lint.vlt` and the Makefile, each with its reason |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of ordering, tag ownership, one answer per read and the containment re-arm rules at small sizes (`dv/formal`), whose concurrent forms also run in every simulation |
 | `make test` | every cocotb module in `dv/tests` on one Verilator build, from random initial state |
-| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail (at most two rows waived as equivalent, each with its reason) |
+| `make coverage` | with `make test`: line and branch coverage of `rtl/` (at least 90 % each) and every cover point of the test plan, exclusions in `dv/coverage/exclusions.txt` with their reasons |
+| `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail in simulation (at most two rows waived as equivalent, each with its reason) |
 | `make model` | the Murphi models of the ordering and tag protocols (rumur, outside CI) |
 | `make synth` | synthesis of the full design for ASAP7 with the OpenROAD flow and slang, and setup timing at the slow corner by unit (outside CI) |
 | `make pnr` | layout unit by unit (`tnb_rx`, `tnb_xlat`, `tnb_ord`, `tnb_npt`, `tnb_cfg`, `tnb_egr`), because the full design is past the size that routes here (outside CI, not run yet) |
@@ -79,7 +81,7 @@ make -k lint elab mutants test
 | folder | content |
 |---|---|
 | `rtl/` | the RTL, with the file list `rtl/tnb.f` |
-| `dv/` | testbench (`dv/tb`), tests (`dv/tests`), Murphi models, mutation table and scripts |
+| `dv/` | testbench (`dv/tb`), tests (`dv/tests`), formal properties (`dv/formal`), coverage points and exclusions (`dv/coverage`), Murphi models, mutation table and scripts |
 | `doc/` | interface specification, design notes, design review, verification plan |
 | `syn/` | flow configuration, constraints, synthesis make fragment, elaboration script and macro black boxes |
 | `sw/` | the C header of the BAR0 register map, `tnb_regs.h` |
@@ -88,15 +90,18 @@ make -k lint elab mutants test
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- `test_cont.test_containment_bound_all_tags_and_budget` fails. A read whose answer the tag tracker had begun to build before an event that fails only the far side (its completions already in the emission FIFO or the egress stage, a few reads at most) is finished with its real data, while the specification wants the synthesized response. The answer kind is fixed when the emission takes the read, and moving that decision to the first completion's start on TX was not done.
-- The coverage and formal targets, which CI adds once every unit runs at the top level, are not built yet. `make pnr` has never been run.
+- `make pnr` has never been run, so there are no layout, hold or fast-corner figures, and the gate-level check of the netlist from X has not been done.
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take about an hour of simulation. It runs when named with `TESTCASE`. The timeout at 1, 7 and 10 us runs in every `make test`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
 - A partner that stops taking TX beats in the middle of a TLP with its link up is contained by the egress stall, but the TLP on the port and the writes behind it stay in the egress until that link goes down, so the flush does not finish and re-arm waits for it. The stall timer restarts after each function reset, so such a partner can raise the stall event again.
-- A second Initiate Function Level Reset written while the first waits for its completion to start is completed but starts no reset of its own.
-- An MSI-X vector raised again in the cycle its previous write starts on TX is sent twice, and a vector whose mask is set in the cycle it is taken by the egress is still sent.
-- `rtl/tnb_rx.sv` holds about 690 lines of logic, past the 600 at which a file is split.
-- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on the design before its last containment fixes. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
+- The forwarded-completion valid toward the egress now passes through the emission's 8-entry header FIFO read, a 128-way lookup of the read's answer generation and a compare in one cycle. This path has not been through synthesis timing.
+- The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
+- `test_cont_races.test_msix_raise_and_mask_timing` passes but its mask sweep never reaches the outcome where a vector masked before the egress takes it waits in the PBA. Only `test_msg` covers that outcome.
+- `test_cont_races.test_link_down_at_completion_grant` passes but cannot tell an answer built after the event from one the egress chose before it, because the first TLP after an event may carry either.
+- A covered Initiate Function Level Reset in the cycle the first one's completion starts or the next, a third covered write, and a link down while a covered completion waits for the reset to end are handled in cfg but not exercised by a test.
+- If the egress picks a local completion before an event and it starts after cfg's drop, cfg's count of completions in flight toward TX can go below zero (an assertion would fire). No test has reached it.
+- After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
