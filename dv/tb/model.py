@@ -1133,8 +1133,16 @@ class Model:
         self.ids_before_event = {name: int(self.sides[name].pcie_id) for name in codes}
         for name in codes:
             self.sides[name].function_reset()
+            if codes[name] in (EVENT_LINK_DOWN, EVENT_HOT_RESET):
+                self.free_tags(name)
         if len(codes) == 1:
             self.msg.event(self.peer(next(iter(codes))))
+
+    def free_tags(self, name):
+        """A link down or hot reset of side name frees every tag toward it at once, quarantined or orphaned ones too."""
+        for piece in list(self.tags[name].values()):
+            if piece.read.ended is not None and piece.state in ("quarantine", "dead", "orphan"):
+                self.release(piece)
 
     def rearmed(self):
         self.cont.rearm()

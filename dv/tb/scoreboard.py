@@ -437,8 +437,10 @@ class Scoreboard:
 
         for name in codes:
             waiting = self.completions[name]
-            kept = {key for key, queue in waiting.items()
-                    if queue and all(getattr(tlp, "survives_event", False) for tlp in queue)}
+            # a covered Initiate FLR completion waits out the reset, but not a link down or hot reset
+            cut = codes[name] in (1, 2)
+            kept = set() if cut else {key for key, queue in waiting.items()
+                                      if queue and all(getattr(tlp, "survives_event", False) for tlp in queue)}
             for key in list(waiting):
                 if key not in kept and not any(getattr(tlp, "read", None) is not None for tlp in waiting[key]):
                     self.optional_completions[name][key] = (waiting.pop(key), settle_by)
