@@ -556,6 +556,36 @@ These tests place an event or a register write at a chosen cycle against a TLP o
    * - ``test_cont_status_flush_finished_while_side_down``
      - link B down under traffic both ways: once every read of A is answered and the streams are quiet, ``CONT_STATUS`` read from A shows contained, B in reset and the flush finished, again after A arms and after window traffic from A while contained. B then comes up with a write in its first cycle refused with cause 4, both arm, and traffic crosses with no write from before the event
 
+Containment corners (``test_cont_corners.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests reach places the other containment tests do not: local completions and Initiate FLR writes queued together on one TX, byte enables on the BAR registers, and far completions or timed-out tags meeting an event. Where the model has no rule the test checks the specification directly. We added two rules to the model: a link down or hot reset drops a covered Initiate FLR completion still waiting, and it frees every tag toward that side at once, quarantined and orphaned ones too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_initiate_flr_behind_queued_local_completions``
+     - three configuration reads and three BAR0 reads of host B held by TX B, then an Initiate FLR write: every completion is sent in request order, the Initiate FLR completion last, and the one function reset starts after it
+   * - ``test_covered_initiate_flr_writes``
+     - three Initiate FLR writes behind a held TX B: one reset, the two covered completions after it ends with the Completer ID from before it. A link down during the reset, and a hot reset after it with TX B held, each drop the covered completion
+   * - ``test_second_initiate_flr_around_first_completion``
+     - a second Initiate FLR write taken on RX B from four cycles before to three after the first completion starts: covered up to the cycle after that start (one reset, completion after it), otherwise taken only after the reset ends and followed by a reset of its own
+   * - ``test_bar_writes_with_partial_byte_enables``
+     - configuration writes to offsets 0x10 to 0x24 on both sides with fifteen byte enable patterns (each lane alone, mixed, none), read back against the model. Every BAR is then moved with partial writes and used for BAR0 reads and window traffic
+   * - ``test_far_error_completion_at_requester_event``
+     - a far UR or CA for a read of host A taken on RX B from two cycles before to two after a link down or FLR of A: no answer on TX A, nothing logged or counted on B, and after re-arm 32 reads held at once use every tag of B
+   * - ``test_far_reset_while_timed_out_tags_held``
+     - a timed-out read with its tag in quarantine and a timed-out read with a second piece orphaned, then a link down (CA mode) or hot reset (all-ones mode) of B: after re-arm, reads of freshly written data return it and 32 reads use every tag
+   * - ``test_malformed_far_completion_after_event``
+     - a 1 KB read with all its data and TX A held when B goes through FLR or link down: answered once. After B's reset a CplD for its first piece with one beat too many is logged as cause 1 and counted in ``CNT_MALFORMED``, not as unexpected
+   * - ``test_local_completion_at_own_link_down``
+     - link down of B from four cycles before to two after TX B takes a configuration read answer: at most one answer, a configuration read presented as the reset ends completes, and 40 local reads after each re-arm all complete
+   * - ``test_local_completion_at_own_flr``
+     - the same with FLR of B. It is skipped in the full run because one offset stops the simulation (see ``dv/known_issues.txt``), and runs with ``TESTCASE``
+
 Design review findings
 ----------------------
 
