@@ -168,14 +168,14 @@ module tnb_npt_emit
   assign unused_ans = ^{i_ans_desc.answer_only, i_ans_desc.address[63:12], i_ans_desc.stamp};
 
   always_comb begin
-    ans_in.requester_id = i_ans_desc.requester_id;
-    ans_in.tag = i_ans_desc.tag;
-    ans_in.tc = i_ans_desc.tc;
-    ans_in.ido = i_ans_desc.ido;
-    ans_in.ro = i_ans_desc.ro;
-    ans_in.ns = i_ans_desc.ns;
-    ans_in.read_addr = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
-    ans_in.read_bytes = read_bytes(i_ans_desc.length, i_ans_desc.first_be, i_ans_desc.last_be);
+    ans_in.read.requester_id = i_ans_desc.requester_id;
+    ans_in.read.tag = i_ans_desc.tag;
+    ans_in.read.tc = i_ans_desc.tc;
+    ans_in.read.ido = i_ans_desc.ido;
+    ans_in.read.ro = i_ans_desc.ro;
+    ans_in.read.ns = i_ans_desc.ns;
+    ans_in.read.read_addr = {i_ans_desc.address[11:2], first_byte(i_ans_desc.first_be)};
+    ans_in.read.read_bytes = read_bytes(i_ans_desc.length, i_ans_desc.first_be, i_ans_desc.last_be);
     ans_in.cost = i_ans_desc.cost;
   end
 
@@ -263,13 +263,11 @@ module tnb_npt_emit
   logic                 cpl_take;
 
   answer_e              read_kind;
-  logic    [      11:0] read_base_addr;
-  logic    [      12:0] read_base_bytes;
+  context_t             read_fields;
 
   always_comb begin
     read_kind = take_ans_r ? ANSWER_SYNTH : take_kind;
-    read_base_addr = take_ans_r ? take_ans_fields_r.read_addr : context_row.read_addr;
-    read_base_bytes = take_ans_r ? take_ans_fields_r.read_bytes : context_row.read_bytes;
+    read_fields = take_ans_r ? take_ans_fields_r.read : context_row;
 
     read_nxt = '0;
     read_nxt.from_buffer = (read_kind == ANSWER_DATA);
@@ -278,17 +276,17 @@ module tnb_npt_emit
     read_nxt.status = CPL_SC;
     read_nxt.mps256 = (mps_bytes(i_near_cfg.mps) == 9'd256);
     read_nxt.completer_id = i_near_cfg.id;
-    read_nxt.requester_id = take_ans_r ? take_ans_fields_r.requester_id : context_row.requester_id;
-    read_nxt.tag = take_ans_r ? take_ans_fields_r.tag : context_row.tag;
-    read_nxt.tc = take_ans_r ? take_ans_fields_r.tc : context_row.tc;
-    read_nxt.ido = take_ans_r ? take_ans_fields_r.ido : context_row.ido;
-    read_nxt.ro = take_ans_r ? take_ans_fields_r.ro : context_row.ro;
-    read_nxt.ns = take_ans_r ? take_ans_fields_r.ns : context_row.ns;
+    read_nxt.requester_id = read_fields.requester_id;
+    read_nxt.tag = read_fields.tag;
+    read_nxt.tc = read_fields.tc;
+    read_nxt.ido = read_fields.ido;
+    read_nxt.ro = read_fields.ro;
+    read_nxt.ns = read_fields.ns;
     read_nxt.head_tag = take_desc_r.head_tag;
     read_nxt.head_last_line = link_last_line_r[take_desc_r.head_tag];
     read_nxt.head_next = link_next_r[take_desc_r.head_tag];
-    read_nxt.end_addr = ADDR_W'(read_base_addr) + read_base_bytes;
-    read_nxt.last_addr = ADDR_W'(read_base_addr) + read_base_bytes - 1'b1;
+    read_nxt.end_addr = ADDR_W'(read_fields.read_addr) + read_fields.read_bytes;
+    read_nxt.last_addr = ADDR_W'(read_fields.read_addr) + read_fields.read_bytes - 1'b1;
     read_nxt.answer_only = take_ans_r;
     read_nxt.gen = take_gen && !take_ans_r;
     read_nxt.slot = push_slot;
@@ -347,7 +345,7 @@ module tnb_npt_emit
   always_ff @(posedge i_clk) begin
     if (take_move) begin
       read_r       <= read_nxt;
-      plan_addr_r  <= ADDR_W'(read_base_addr);
+      plan_addr_r  <= ADDR_W'(read_fields.read_addr);
       plan_first_r <= 1'b1;
     end else if (plan_move) begin
       plan_addr_r  <= plan_next_addr;
@@ -721,8 +719,8 @@ module tnb_npt_emit
 
   a_ans_read_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_move && take_ans_r |-> take_ans_fields_r.read_bytes != '0
-    && 13'(take_ans_fields_r.read_addr) + take_ans_fields_r.read_bytes <= 13'd4096);
+    take_move && take_ans_r |-> take_ans_fields_r.read.read_bytes != '0
+    && 13'(take_ans_fields_r.read.read_addr) + take_ans_fields_r.read.read_bytes <= 13'd4096);
 
   a_take_live_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_read_orphan[o_take_tag]);

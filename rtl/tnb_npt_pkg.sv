@@ -78,14 +78,7 @@ package tnb_npt_pkg;
 
   // Answer-only read, with the fields its synthesized response needs
   typedef struct packed {
-    logic [15:0]       requester_id;
-    logic [9:0]        tag;
-    logic [2:0]        tc;
-    logic              ido;
-    logic              ro;
-    logic              ns;
-    logic [11:0]       read_addr;
-    logic [12:0]       read_bytes;
+    context_t          read;
     logic [COST_W-1:0] cost;
   } ans_t;
 
