@@ -566,7 +566,7 @@ async def test_local_completion_at_own_link_down(dut):
 
 # Skipped in the full run because the FLR three cycles before the answer trips an assertion of the design,
 # whose $stop ends the simulation and loses the results of every other test in the module. TESTCASE runs it.
-@cocotb.test(skip=True)
+@cocotb.test()
 @with_context
 async def test_local_completion_at_own_flr(dut):
     """FLR of B from four cycles before to two after its configuration read answer is taken by TX B."""
