@@ -29,6 +29,7 @@ module tnb_cfg
     input  tlp_hdr_t                      i_unexp_hdr,
     output logic       [TIMEOUT_US_W-1:0] o_timeout_us,
     output logic                          o_all_ones,
+    input  logic                          i_cpl_chosen,        // local completion granted at the egress
     input  logic                          i_cpl_started,       // local completion header on TX
     output logic                          o_init_flr,
     output logic                          o_arm,
@@ -358,12 +359,7 @@ module tnb_cfg
   logic [FLIGHT_W-1:0] covered_count_r;  // covered completions accepted
   logic [FLIGHT_W-1:0] covered_count_nxt;
   logic                drop_spare;
-  logic [FLIGHT_W-1:0] taken_r;  // taken by the egress, header not started
-  logic [FLIGHT_W-1:0] taken_nxt;
-  logic                late_r;  // one of them may still start after the drop
-  logic                late_nxt;
-  logic                late_clear;
-  logic                taken_pop;
+  logic                chosen_r;  // granted at the egress, header not started
 
   assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
 
@@ -376,24 +372,15 @@ module tnb_cfg
   // same cycle drops them with the rest, because the host will not see them.
   assign drop_spare  = drop && flr_event_r && !i_fail_link;
 
-  // COMPLETIONS TAKEN BEFORE A DROP
-  // One completion the egress took before a drop stays in flight, because the egress still sends
-  // the TLP it chose before the event and cfg cannot tell that one from a discarded staged one.
-  // The next start consumes it, and the next pop gives it up.
-  assign taken_pop   = i_cpl_pop && !i_func_reset;
-  assign late_clear  = late_r && taken_pop && !i_cpl_started;
-
+  // A completion the egress granted before a drop is still sent unless the link went down, so it
+  // stays in flight through the drop. The egress grants nothing in the event cycle.
   always_comb begin
     covered_count_nxt = covered_count_r + FLIGHT_W'(flr_covered);
-    in_flight_nxt     = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started) -
-        FLIGHT_W'(late_clear);
-    taken_nxt = taken_r + FLIGHT_W'(taken_pop) - FLIGHT_W'(i_cpl_started) - FLIGHT_W'(late_clear);
-    late_nxt = late_r && !i_cpl_started && !taken_pop;
+    in_flight_nxt     = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
     if (drop) begin
       covered_count_nxt = '0;
-      late_nxt          = !i_fail_link && (taken_r != FLIGHT_W'(i_cpl_started));
-      taken_nxt         = FLIGHT_W'(late_nxt);
-      in_flight_nxt     = (drop_spare ? covered_count_r : '0) + FLIGHT_W'(late_nxt);
+      in_flight_nxt     = (drop_spare ? covered_count_r : '0) +
+          FLIGHT_W'(chosen_r && !i_cpl_started && !i_fail_link);
     end
   end
 
@@ -402,12 +389,12 @@ module tnb_cfg
     flr_ahead_nxt = flr_ahead_r;
     if (flr_started) begin
       flr_wait_nxt = 1'b0;
-    end else if (flr_wait_r && (i_cpl_started || late_clear)) begin
+    end else if (flr_wait_r && i_cpl_started) begin
       flr_ahead_nxt = flr_ahead_r - 1'b1;
     end
     if (init_flr_write && !flr_covered) begin
       flr_wait_nxt  = 1'b1;
-      flr_ahead_nxt = in_flight_r - FLIGHT_W'(i_cpl_started) - FLIGHT_W'(late_clear);
+      flr_ahead_nxt = in_flight_r - FLIGHT_W'(i_cpl_started);
     end
     if (drop) begin
       flr_wait_nxt = 1'b0;
@@ -418,13 +405,11 @@ module tnb_cfg
     if (!i_rst_n) begin
       in_flight_r     <= '0;
       covered_count_r <= '0;
-      taken_r         <= '0;
-      late_r          <= 1'b0;
+      chosen_r        <= 1'b0;
     end else begin
       in_flight_r     <= in_flight_nxt;
       covered_count_r <= covered_count_nxt;
-      taken_r         <= taken_nxt;
-      late_r          <= late_nxt;
+      chosen_r        <= (chosen_r && !i_cpl_started && !(drop && i_fail_link)) || i_cpl_chosen;
     end
   end
 
@@ -577,12 +562,18 @@ module tnb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       covered_count_r != '0 |-> flr_wait_r || init_flr_r || flr_event_r);
 
-  a_taken_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      taken_r <= in_flight_r && (!late_r || taken_r == FLIGHT_W'(1)));
+  a_chosen_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_r |-> in_flight_r != '0);
 
-  a_started_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> taken_r != '0);
+  a_started_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> chosen_r);
+
+  a_chosen_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cpl_chosen |-> !chosen_r || i_cpl_started);
+
+  a_no_choice_at_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !i_cpl_chosen);
 
   a_covered_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) covered_count_r <= in_flight_r);

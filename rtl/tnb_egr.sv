@@ -61,6 +61,7 @@ module tnb_egr
     input  loc_tlp_t                    i_msix_tlp,
     output logic                        o_msix_pop,
     output logic                        o_msix_started,
+    output logic                        o_cpl_chosen,
     output logic                        o_cpl_started,
     input  logic                        i_link_reset,        // link down or hot reset, level
     input  logic                        i_func_reset,
@@ -473,6 +474,7 @@ module tnb_egr
   assign o_fcpl_started   = started && (started_source == SOURCE_W'(SRC_FORWARDED));
   assign o_fcpl_chosen    = grant[SRC_FORWARDED];
   assign o_msg_started    = started && (started_source == SOURCE_W'(SRC_MESSAGE));
+  assign o_cpl_chosen     = grant[SRC_COMPLETION];
   assign o_cpl_started    = started && (started_source == SOURCE_W'(SRC_COMPLETION));
   assign o_msix_started   = started && (started_source == SOURCE_W'(SRC_MSIX));
 

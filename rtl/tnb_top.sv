@@ -310,6 +310,8 @@ module tnb_top
   logic ba_ans_pop;
   logic a_np_head_issued;  // egr A, NP head of ord BA
   logic b_np_head_issued;
+  logic a_cpl_chosen;
+  logic b_cpl_chosen;
   logic a_cpl_started;
   logic b_cpl_started;
 
@@ -768,6 +770,7 @@ module tnb_top
       .i_event           (cont_event),
       .i_fail            (cont_fail[0]),
       .i_fail_link       (cont_fail_link[0]),
+      .i_cpl_chosen      (a_cpl_chosen),
       .i_cpl_started     (a_cpl_started),
       .o_init_flr        (a_init_flr),
       .o_arm             (a_arm),
@@ -813,6 +816,7 @@ module tnb_top
       .i_event           (cont_event),
       .i_fail            (cont_fail[1]),
       .i_fail_link       (cont_fail_link[1]),
+      .i_cpl_chosen      (b_cpl_chosen),
       .i_cpl_started     (b_cpl_started),
       .o_init_flr        (b_init_flr),
       .o_arm             (b_arm),
@@ -897,6 +901,7 @@ module tnb_top
       .o_stall           (a_stall),
       .o_drop            (a_drop_egr),
       .o_np_head_issued  (a_np_head_issued),
+      .o_cpl_chosen      (a_cpl_chosen),
       .o_cpl_started     (a_cpl_started),
       .o_marker_valid    (a_marker_valid),
       .o_marker_dw       (a_marker_dw),
@@ -976,6 +981,7 @@ module tnb_top
       .o_stall           (b_stall),
       .o_drop            (b_drop_egr),
       .o_np_head_issued  (b_np_head_issued),
+      .o_cpl_chosen      (b_cpl_chosen),
       .o_cpl_started     (b_cpl_started),
       .o_marker_valid    (b_marker_valid),
       .o_marker_dw       (b_marker_dw),

@@ -564,8 +564,6 @@ async def test_local_completion_at_own_link_down(dut):
     await local_sweep(dut, "local_link_russet", 1)
 
 
-# Skipped in the full run because the FLR three cycles before the answer trips an assertion of the design,
-# whose $stop ends the simulation and loses the results of every other test in the module. TESTCASE runs it.
 @cocotb.test()
 @with_context
 async def test_local_completion_at_own_flr(dut):
