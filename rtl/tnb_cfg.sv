@@ -359,7 +359,7 @@ module tnb_cfg
   logic [FLIGHT_W-1:0] covered_count_r;  // covered completions accepted
   logic [FLIGHT_W-1:0] covered_count_nxt;
   logic                drop_spare;
-  logic                chosen_r;  // granted at the egress, header not started
+  logic [         1:0] chosen_r;  // granted at the egress, header not started
 
   assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
 
@@ -380,7 +380,7 @@ module tnb_cfg
     if (drop) begin
       covered_count_nxt = '0;
       in_flight_nxt     = (drop_spare ? covered_count_r : '0) +
-          FLIGHT_W'(chosen_r && !i_cpl_started && !i_fail_link);
+          (i_fail_link ? '0 : FLIGHT_W'(chosen_r - 2'(i_cpl_started)));
     end
   end
 
@@ -405,11 +405,11 @@ module tnb_cfg
     if (!i_rst_n) begin
       in_flight_r     <= '0;
       covered_count_r <= '0;
-      chosen_r        <= 1'b0;
+      chosen_r        <= '0;
     end else begin
       in_flight_r     <= in_flight_nxt;
       covered_count_r <= covered_count_nxt;
-      chosen_r        <= (chosen_r && !i_cpl_started && !(drop && i_fail_link)) || i_cpl_chosen;
+      chosen_r        <= (drop && i_fail_link) ? '0 : chosen_r + 2'(i_cpl_chosen) - 2'(i_cpl_started);
     end
   end
 
@@ -562,15 +562,16 @@ module tnb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       covered_count_r != '0 |-> flr_wait_r || init_flr_r || flr_event_r);
 
+  // One completion on the port and one chosen behind it at most
   a_chosen_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_r |-> in_flight_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) FLIGHT_W'(chosen_r) <= in_flight_r);
 
   a_started_chosen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> chosen_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> chosen_r != '0);
 
-  a_chosen_after_start :
+  a_chosen_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cpl_chosen |-> !chosen_r || i_cpl_started);
+      i_cpl_chosen |-> chosen_r < 2'd2 || i_cpl_started);
 
   a_no_choice_at_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !i_cpl_chosen);

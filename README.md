@@ -101,7 +101,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_msix_raise_and_mask_timing` passes but its mask sweep never reaches the outcome where a vector masked before the egress takes it waits in the PBA. Only `test_msg` covers that outcome.
 - `test_cont_races.test_link_down_at_completion_grant` passes but cannot tell an answer built after the event from one the egress chose before it, because the first TLP after an event may carry either.
-- A covered Initiate Function Level Reset in the cycle the first one's completion starts or the next, a third covered write, and a link down while a covered completion waits for the reset to end are handled in cfg but not exercised by a test.
-- If the egress picks a local completion before an event and it starts after cfg's drop, cfg's count of completions in flight toward TX can go below zero (an assertion would fire). No test has reached it.
+- `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
