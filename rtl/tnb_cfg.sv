@@ -29,7 +29,7 @@ module tnb_cfg
     input  tlp_hdr_t                      i_unexp_hdr,
     output logic       [TIMEOUT_US_W-1:0] o_timeout_us,
     output logic                          o_all_ones,
-    input  logic                          i_cpl_chosen,        // local completion granted at the egress
+    input  logic                          i_cpl_chosen,        // local completion granted
     input  logic                          i_cpl_started,       // local completion header on TX
     output logic                          o_init_flr,
     output logic                          o_arm,
@@ -360,6 +360,7 @@ module tnb_cfg
   logic [FLIGHT_W-1:0] covered_count_nxt;
   logic                drop_spare;
   logic [         1:0] chosen_r;  // granted at the egress, header not started
+  logic [         1:0] chosen_nxt;
 
   assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
 
@@ -377,8 +378,12 @@ module tnb_cfg
   always_comb begin
     covered_count_nxt = covered_count_r + FLIGHT_W'(flr_covered);
     in_flight_nxt     = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
+    chosen_nxt        = chosen_r + 2'(i_cpl_chosen) - 2'(i_cpl_started);
     if (drop) begin
       covered_count_nxt = '0;
+      if (i_fail_link) begin
+        chosen_nxt = '0;
+      end
       in_flight_nxt     = (drop_spare ? covered_count_r : '0) +
           (i_fail_link ? '0 : FLIGHT_W'(chosen_r - 2'(i_cpl_started)));
     end
@@ -409,7 +414,7 @@ module tnb_cfg
     end else begin
       in_flight_r     <= in_flight_nxt;
       covered_count_r <= covered_count_nxt;
-      chosen_r        <= (drop && i_fail_link) ? '0 : chosen_r + 2'(i_cpl_chosen) - 2'(i_cpl_started);
+      chosen_r        <= chosen_nxt;
     end
   end
 

@@ -253,17 +253,17 @@ module tnb_npt_emit
   // READ
   // One answer at a time is split here into completions at multiples of the MPS, one
   // completion per cycle. plan_addr_r is the first byte of the next completion.
-  read_t                read_r;
-  read_t                read_nxt;
-  logic    [ADDR_W-1:0] plan_addr_r;
-  logic                 plan_first_r;
-  logic                 plan_last;
-  logic                 plan_move;
-  logic    [ADDR_W-1:0] plan_next_addr;
-  logic                 cpl_take;
+  read_t                 read_r;
+  read_t                 read_nxt;
+  logic     [ADDR_W-1:0] plan_addr_r;
+  logic                  plan_first_r;
+  logic                  plan_last;
+  logic                  plan_move;
+  logic     [ADDR_W-1:0] plan_next_addr;
+  logic                  cpl_take;
 
-  answer_e              read_kind;
-  context_t             read_fields;
+  answer_e               read_kind;
+  context_t              read_fields;
 
   always_comb begin
     read_kind = take_ans_r ? ANSWER_SYNTH : take_kind;

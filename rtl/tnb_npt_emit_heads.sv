@@ -389,8 +389,7 @@ module tnb_npt_emit_heads
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_chosen |-> !chosen_full || chosen_pop);
 
   a_started_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fcpl_started |-> chosen_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_started |-> chosen_valid);
 
   a_recall_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_recall |-> staged_head_valid_r);
