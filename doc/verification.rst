@@ -740,7 +740,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` after the whole ``make test`` with coverage (122 tests passed, one known failure, one skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage``, 145 passed, one known failure, one skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -750,31 +750,25 @@ The figures of ``make coverage`` after the whole ``make test`` with coverage (12
      - lines
      - branches
    * - whole design
-     - 99.5 % (3,054 of 3,070)
-     - 99.2 % (1,189 of 1,199)
-   * - ``tnb_npt_tags.sv``
-     - 98.0 % (242 of 247)
-     - 97.5 % (115 of 118)
-   * - ``tnb_cfg.sv``
-     - 98.1 % (106 of 108)
-     - 97.5 % (39 of 40)
+     - 99.7 % (3,132 of 3,142)
+     - 99.3 % (1,181 of 1,189)
    * - ``tnb_npt_emit_data.sv``
-     - 98.3 % (114 of 116)
-     - 97.6 % (40 of 41)
+     - 98.4 % (121 of 123)
+     - 97.7 % (42 of 43)
    * - ``tnb_cfg_regs.sv``
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
    * - ``tnb_cont.sv``
      - 98.8 % (163 of 165)
      - 97.9 % (47 of 48)
-   * - ``tnb_cfg_space.sv``
-     - 99.2 % (239 of 241)
-     - 97.6 % (81 of 83)
+   * - ``tnb_npt_tags.sv``
+     - 98.8 % (244 of 247)
+     - 96.6 % (114 of 118)
    * - ``tnb_npt_emit.sv``
-     - 99.6 % (263 of 264)
-     - 99.3 % (140 of 141)
+     - 99.2 % (123 of 124)
+     - 97.9 % (47 of 48)
 
-Every other file is at 100 %. All 39 cover properties of the plan were hit and the three tests that assert their points passed. Files that other units are changing will move these figures a little from run to run.
+Every other file is at 100 %. All 39 cover properties of the plan were hit and the three tests that assert their points passed.
 
 Cover points of the test plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
