@@ -248,7 +248,7 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
    * - ``test_timeout_window_1_7_and_10_us_both_modes``
      - a dropped piece at T = 1, 7 and 10 us in Completer Abort and all-ones mode: the answer comes no earlier than T after the piece's header left TX Y and within the specification's bound, and a completion just under T is delivered as data
    * - ``test_timeout_window_50000_us_both_modes``
-     - the same at T = 50,000 us
+     - the same at T = 50,000 us (marked skip in ``make test``, runs only when named, no recorded result yet)
    * - ``test_completion_in_quarantine_dropped_and_logged``
      - a completion for a timed-out piece during its quarantine is dropped, logged with cause 9 and counted
    * - ``test_multi_piece_timeout_one_answer_late_data_dropped``
@@ -598,7 +598,7 @@ The findings are listed in the design review. Parts of a finding that belong to 
    * - #
      - covered by
    * - 1
-     - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes``, and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
+     - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes`` (skipped, no recorded result), and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
    * - 2
      - the arrival side: ``test_invalid_segment_then_read``. The flush: ``test_link_down_with_unstarted_writes_ahead_of_completion``.
    * - 3
