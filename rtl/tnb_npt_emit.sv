@@ -325,7 +325,7 @@ module tnb_npt_emit
   // A recalled answer stops splitting, and its completions already built are dropped later
   logic read_stale;
 
-  assign read_stale = !read_r.answer_only && (read_r.gen != i_read_gen[read_r.head_tag]);
+  assign read_stale = stale(i_read_gen, read_r.answer_only, read_r.gen, read_r.head_tag);
   assign plan_move  = read_valid_r && cpl_take && !read_stale;
   assign plan_free  = !read_valid_r || (plan_move && plan_last) || read_stale;
 
@@ -520,7 +520,7 @@ module tnb_npt_emit
       .o_free (ready_free)
   );
 
-  assign hdr_stale      = !hdr_head.answer_only && (hdr_head.gen != i_read_gen[hdr_head.head_tag]);
+  assign hdr_stale      = stale(i_read_gen, hdr_head.answer_only, hdr_head.gen, hdr_head.head_tag);
   assign hdr_recall     = ready_valid && hdr_stale && !discard_r && !i_event_near;
   assign ready_pop      = i_fcpl_pop || hdr_drop_full || hdr_recall;
   assign head_beats     = ready_beats ? OWED_W'(hdr_head.beats) : '0;

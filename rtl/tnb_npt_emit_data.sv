@@ -115,8 +115,8 @@ module tnb_npt_emit_data
 
   // A recalled answer's completions still in the command FIFO are skipped without a read or a
   // beat, and the walk of one that is under way reports no more tags
-  assign cmd_stale  = !i_cmd_answer_only && (i_cmd_gen != i_read_gen[i_cmd_head_tag]);
-  assign walk_stale = !seq_answer_only_r && (seq_gen_r != i_read_gen[seq_head_r]);
+  assign cmd_stale  = tnb_npt_pkg::stale(i_read_gen, i_cmd_answer_only, i_cmd_gen, i_cmd_head_tag);
+  assign walk_stale = tnb_npt_pkg::stale(i_read_gen, seq_answer_only_r, seq_gen_r, seq_head_r);
 
   always_comb begin
     if (!i_cmd_data) begin

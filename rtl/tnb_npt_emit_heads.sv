@@ -71,14 +71,9 @@ module tnb_npt_emit_heads
 
   localparam int OUT_W = $bits(out_t);
 
-  function automatic logic stale(input logic [TAGS-1:0] read_gen, input logic answer_only,
-                                 input logic gen, input logic [TAG_W-1:0] head_tag);
-    return !answer_only && (gen != read_gen[head_tag]);
-  endfunction
-
   // STAGED HEADERS
-  // A mirror of the egress stage, in pop order. A header leaves it when the arbiter chooses it,
-  // when the egress drops it for a recall, or when TX takes it without a choice being reported.
+  // A mirror of the egress stage, in pop order. A header leaves it when the arbiter chooses it
+  // or when the egress drops it for a recall.
   out_t staged_head_r;
   out_t staged_spare_r;
   out_t staged_head_nxt;
@@ -134,12 +129,12 @@ module tnb_npt_emit_heads
     // The flag is for the head of the next cycle, so the egress never grants a recalled header.
     // Each candidate is checked before the pop selects one.
     if (!staged_head_valid_r || staged_pop) begin
-      recall_nxt = staged_spare_valid_r ? stale(i_read_gen, staged_spare_r.answer_only,
-                                                staged_spare_r.gen, staged_spare_r.head_tag) :
-          i_fcpl_pop && stale(i_read_gen, i_pop_ans, i_pop_gen, i_pop_tag);
+      recall_nxt = staged_spare_valid_r ? tnb_npt_pkg::stale(
+          i_read_gen, staged_spare_r.answer_only, staged_spare_r.gen, staged_spare_r.head_tag) :
+          i_fcpl_pop && tnb_npt_pkg::stale(i_read_gen, i_pop_ans, i_pop_gen, i_pop_tag);
     end else begin
-      recall_nxt =
-          stale(i_read_gen, staged_head_r.answer_only, staged_head_r.gen, staged_head_r.head_tag);
+      recall_nxt = tnb_npt_pkg::stale(i_read_gen, staged_head_r.answer_only, staged_head_r.gen,
+                                      staged_head_r.head_tag);
     end
     recall_nxt = recall_nxt && staged_head_valid_nxt && !i_discard && !i_event_near;
   end
@@ -247,7 +242,9 @@ module tnb_npt_emit_heads
   assign head_slot = head_release_r[RING_W-1:0];
   assign ring_head = ring_r[head_slot];
   assign ring_valid = (head_release_r != head_push_r);
-  assign ring_stale = !ring_head.answer_only && (ring_head.gen != i_read_gen[ring_head.value]);
+  assign ring_stale = tnb_npt_pkg::stale(
+      i_read_gen, ring_head.answer_only, ring_head.gen, ring_head.value
+  );
   assign o_room = (PTR_W'(head_push_r - head_release_r) != PTR_W'(HEADS));
   assign o_push_slot = head_push_r[RING_W-1:0];
   assign o_ring_empty = !ring_valid;
@@ -381,7 +378,7 @@ module tnb_npt_emit_heads
 
   a_chosen_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fcpl_chosen |-> staged_head_valid_r && !recall_r && !stale(
+      i_fcpl_chosen |-> staged_head_valid_r && !recall_r && !tnb_npt_pkg::stale(
       i_read_gen, staged_head_r.answer_only, staged_head_r.gen, staged_head_r.head_tag
   ));
 

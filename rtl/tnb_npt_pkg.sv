@@ -105,4 +105,10 @@ package tnb_npt_pkg;
     return {dws, 2'b00} - 13'(skip_below(first_be[2:0])) - 13'(skip_above(end_be));
   endfunction
 
+  // An answer taken under an older generation of its read was recalled since
+  function automatic logic stale(input logic [TAGS-1:0] read_gen, input logic answer_only,
+                                 input logic gen, input logic [TAG_W-1:0] head_tag);
+    return !answer_only && (gen != read_gen[head_tag]);
+  endfunction
+
 endpackage
