@@ -740,11 +740,21 @@ On every event:
 - Every posted write in either direction whose header has not started on its TX is dropped and counted in ``CONT_DROPPED``. This includes doorbell and scratchpad writes toward the peer. A write split in two for a far Max_Payload_Size of 128 whose first part has started sends its second part if its destination is live and is dropped and counted if its destination failed.
 - Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
-- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped. An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent. A second Initiate Function Level Reset written while the first waits for its completion, or in the cycle that completion starts or the next, starts no reset of its own, because the reset of the first covers it. Its completion, with the Completer ID from before the reset, is sent once that reset ends, unless a link down or hot reset of the side comes first.
+- Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped, except the completions owed to requests behind an Initiate Function Level Reset (below). An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
 - On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
-- TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response. Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
+- TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response, except the configuration requests behind an Initiate Function Level Reset (below). Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
 - Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
 - The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
+
+Requests behind an Initiate Function Level Reset are the TLPs taken on RX X after the configuration write that set Initiate Function Level Reset and before the function reset it starts. The last of them can be taken in the cycle after that write's completion starts on TX X, because RX X ready is low from the next cycle on. They are handled as follows:
+
+- Every configuration request among them is completed after the reset has ended, in the order received and with the Completer ID that side X had before the reset. A second Initiate Function Level Reset write is one of them, so it starts no reset of its own.
+- A BAR0 read or a refused non-posted request among them is completed the same way if it had reached the local completion queue when the reset began, and is otherwise discarded without a response. A host should therefore not send one behind an Initiate Function Level Reset write.
+- None of these completions is sent before the reset has ended.
+- Nothing that such a request does outlasts the reset. A configuration write or BAR0 write is applied before the reset begins or not at all, and a configuration read returns the register either as it was before the reset or as the reset left it. Only errors of requests handled before the reset are logged, and the reset clears that log.
+- A configuration request still in the receive pipeline when the reset begins is held there without its payload and is handled after the reset, ahead of any TLP taken after it. Its Length is not checked against its beats.
+
+Another event of side X (a link down, hot reset, FLR or egress stall) before one of these completions has started drops it with the rest.
 
 The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.
 
