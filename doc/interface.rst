@@ -741,7 +741,7 @@ On every event:
 - Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
 - Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped, except the completions owed to requests behind an Initiate Function Level Reset (below). An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
-- On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 to 5 the failed side's TX stops at the end of the TLP on the port, and on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
+- On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 and 4 the failed side's TX stops once the TLPs that had started are sent, and on code 5 at the end of the TLP on the port, as described below. On codes 3 to 5, on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
 - TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response, except the configuration requests behind an Initiate Function Level Reset (below). Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
 - Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
 - The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
@@ -756,12 +756,18 @@ Requests behind an Initiate Function Level Reset are the TLPs taken on RX X afte
 
 Another event of side X (a link down, hot reset, FLR or egress stall) before one of these completions has started drops it with the rest.
 
+On an egress stall of side X, TX X finishes the TLP on its port and every other TLP at side X's egress is dropped, including the one already chosen to follow the TLP on the port. The chosen TLP is still sent only if it moves onto the port in the cycle the event is acted on, which it does when TX X takes the last beat of the TLP on the port in that cycle or presents no beat. A posted write dropped this way is counted in ``CONT_DROPPED``, and completions, local completions, error messages and MSI-X writes are dropped as for any failed side. A read piece dropped this way keeps its tag until its timeout, counted from the event, and its quarantine have ended. TX X presents no other TLP until side X's function reset has ended.
+
+The stall condition of side X is re-armed only after TX X takes a TLP header again, or after side X's link goes down. The end of the function reset that the stall started does not re-arm it, so a partner that stays stalled raises one event and not one after each function reset.
+
 The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.
 
 Re-arm
 ~~~~~~
 
 While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no window or peer TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. Configuration and BAR0 accesses, which are served while contained, do not hold it open, except in the two cycles after their header beat is taken on RX, before their BAR is matched. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
+
+After an egress stall of side X, re-arm waits for the TLP left on TX X's port to complete, because the partner takes its remaining beats, or for side X's link to go down, which cuts that TLP. Every other TLP at side X's egress was dropped at the event, so nothing else there waits for TX X. The writes dropped behind that TLP are counted in ``CONT_DROPPED`` by the time the flush has finished.
 
 Tags held after an FLR or an egress stall stay held across re-arm until their completion arrives (and is dropped) or their timeout and quarantine end.
 
