@@ -39,8 +39,6 @@ help:
 
 # LINT
 # slang runs with every warning enabled except these:
-#   unused-package-subroutine   the package keeps a full set of TLP field helpers, and one of
-#                      them (length_credits) has no user in the current units
 #   sign-compare, sign-conversion, arith-op-mismatch   a size cast of an integer parameter
 #                      (COUNT_W'(DEPTH)) stays signed for slang, and Verilator -Wall checks the widths
 #   useless-cast       casts that pin modular pointer arithmetic to the pointer width are written on
@@ -49,9 +47,8 @@ help:
 #   unused-but-set-variable   slang does not count a read in an assertion as a use, and Verilator
 #                      -Wall reports unused signals on the same sources
 #   --suppress-warnings on the macro black boxes, which have ports and no body
-SLANG_FLAGS := -q --error-limit=0 -Weverything -Werror -Wno-unused-package-subroutine \
-	-Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch -Wno-useless-cast \
-	-Wno-packed-array-conv -Wno-unused-but-set-variable \
+SLANG_FLAGS := -q --error-limit=0 -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
+	-Wno-arith-op-mismatch -Wno-useless-cast -Wno-packed-array-conv -Wno-unused-but-set-variable \
 	--suppress-warnings syn/tnb_macros_bb.sv
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall dv/lint.vlt
 LINT_SIM := -f $(FILELIST)

@@ -811,8 +811,6 @@ Points are left out by ``dv/coverage/exclusions.txt``, which names a file and a 
      - reason
    * - ``ifndef SYNTHESIS`` blocks of every file
      - code that only feeds the concurrent assertions (shadow counters and expected values), not built into the chip
-   * - ``length_credits`` in ``tnb_pkg.sv``
-     - the helper has no caller in the current units
    * - the ``BAR4_MASK`` condition of the BAR4 low DW write in ``tnb_cfg_space.sv``
      - with 64 GB segments BAR4 spans 2^44 bytes, so no bit of its low DW is writable and the condition is constant false in this build
    * - the zero-timeout guard in ``tnb_npt_wheel.sv``

@@ -330,13 +330,6 @@ package tnb_pkg;
     return 7'((full + 11'(BEAT_DW - 1)) >> 4);
   endfunction
 
-  // Data credits for a DW length
-  function automatic logic [8:0] length_credits(input logic [LENGTH_W-1:0] length);
-    logic [LENGTH_W:0] full;
-    full = (length == '0) ? 11'd1024 : {1'b0, length};
-    return 9'((full + 11'd3) >> 2);
-  endfunction
-
   // Bytes of a read piece for an MRRS code, codes above 512 B act as 512 B
   function automatic logic [9:0] piece_bytes_max(input logic [2:0] code);
     return (code == 3'd0) ? 10'd128 : (code == 3'd1) ? 10'd256 : 10'd512;
