@@ -99,13 +99,22 @@ elab:
 # A group is one Verilator build: a toplevel, a file list and the test modules run on it.
 # The top group takes every dv/tests/test_*.py that no other group claims. A unit testbench
 # is added as a group with GROUPS += name and its own name_TOPLEVEL, name_FILELIST, name_MODULES
-# and name_DIR.
+# and name_DIR, and may add name_SOURCES (testbench files after the file list) and name_FLAGS.
 GROUPS := top
 GROUPS += npt
 npt_TOPLEVEL := tnb_npt
 npt_FILELIST := $(FILELIST)
 npt_MODULES := test_npt
 npt_DIR := $(BUILD)/sim_npt
+# The timer wheel runs tens of millions of cycles, so its clock is generated in the testbench
+# module rather than by cocotb
+GROUPS += wheel
+wheel_TOPLEVEL := tnb_npt_wheel_tb
+wheel_FILELIST := $(FILELIST)
+wheel_SOURCES := dv/tb/tnb_npt_wheel_tb.sv
+wheel_FLAGS := --timing
+wheel_MODULES := test_wheel
+wheel_DIR := $(BUILD)/sim_wheel
 top_TOPLEVEL := $(TOPLEVEL)
 top_FILELIST := $(FILELIST)
 top_DIR := $(BUILD)/sim
@@ -141,13 +150,15 @@ $(1)_LISTS := $$($(1)_FILELIST) $$(SIM_PROPS) $$(if $$(filter 1,$$(SIM_COVERAGE)
 
 $$($(1)_DIR)/flags.txt: FORCE
 	@mkdir -p $$(@D)
-	@echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)' | cmp -s - $$@ \
-	  || echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)' > $$@
+	@echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)$$(if $$($(1)_FLAGS)$$($(1)_SOURCES), $$($(1)_FLAGS) $$($(1)_SOURCES))' \
+	  | cmp -s - $$@ \
+	  || echo '$$(SIM_FLAGS) $$($(1)_LISTS) $$($(1)_TOPLEVEL)$$(if $$($(1)_FLAGS)$$($(1)_SOURCES), $$($(1)_FLAGS) $$($(1)_SOURCES))' > $$@
 
-$$($(1)_BINARY): $$($(1)_LISTS) $$(foreach list,$$($(1)_LISTS),$$(call list_files,$$(list))) dv/lint.vlt $$($(1)_DIR)/flags.txt
+$$($(1)_BINARY): $$($(1)_LISTS) $$(foreach list,$$($(1)_LISTS),$$(call list_files,$$(list))) $$($(1)_SOURCES) dv/lint.vlt $$($(1)_DIR)/flags.txt
 	@command -v cocotb-config > /dev/null || { echo "cocotb is not installed (pip install -r dv/requirements.txt)"; exit 1; }
 	@echo "build $(1): $$($(1)_TOPLEVEL) from $$($(1)_FILELIST)"
-	@verilator $$(SIM_FLAGS) -Mdir $$($(1)_DIR) $$(addprefix -f ,$$($(1)_LISTS)) --top-module $$($(1)_TOPLEVEL) \
+	@verilator $$(SIM_FLAGS) $$($(1)_FLAGS) -Mdir $$($(1)_DIR) $$(addprefix -f ,$$($(1)_LISTS)) $$($(1)_SOURCES) \
+	  --top-module $$($(1)_TOPLEVEL) \
 	  $$(COCOTB_SHARE)/lib/verilator/verilator.cpp > $$($(1)_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $$($(1)_DIR)/build.log; echo "build $(1): FAILED ($$($(1)_DIR)/build.log)"; exit 1; }
 

@@ -30,7 +30,7 @@ Running
    * - command
      - what it runs
    * - ``make test``
-     - every module in ``dv/tests``, each on the one Verilator build of ``tnb_top``
+     - every module in ``dv/tests``, on the Verilator build of ``tnb_top`` or, for ``test_npt`` and ``test_wheel``, of their unit
    * - ``make test MODULE=test_errors``
      - one module
    * - ``make test MODULE=test_perf TESTCASE=test_posted_latency_unloaded_every_size``
@@ -325,6 +325,26 @@ Tag tracker unit testbench (``test_npt.py``)
      - the bank conflict and back-to-back issue decisions of the tag model
    * - ``test_read_throughput_512_bytes``
      - cycles per 512-byte read answered with 256-, 128- and 64-byte far completions, printed only
+
+Timer wheel unit testbench (``test_wheel.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tnb_npt_wheel`` runs under a small wrapper (``dv/tb/tnb_npt_wheel_tb.sv``) that makes its clock with a 2 ns period, so that the 28.75 million cycles of a 50 ms timeout need no Python work per cycle. It is a third Verilator group, built with ``--timing``. Time is counted in cycles at 575 per microsecond. The test plays the tag tracker: a piece issued in a cycle joins the wheel that ``o_active`` shows, is stamped with that wheel's slot plus 9 (Design review, First review, case 1), and expires in the first cycle in which the wheel shows its stamp. ``i_busy`` of a wheel is high from the cycle after its first piece until the cycle after its last expiry. Every piece must expire more than 575T and at most 575 x 9T/8 cycles after its issue, from the arithmetic of Completion timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_window_1_and_7_us_from_every_cycle_of_a_slot``
+     - a piece issued in every cycle of eight slots at T = 1 us and at T = 7 us, which meet every phase of the prescaler, and in the first cycle after T is loaded (fails, see Known issues in the README)
+   * - ``test_window_8_us_from_every_cycle_of_a_slot``
+     - a piece issued in every cycle of two slots at T = 8 us, where a slot is one microsecond
+   * - ``test_window_50000_us_early_and_late_in_a_slot``
+     - T = 50,000 us: pieces in the first cycle after reset and in the first, second, a middle and the last cycle of a slot and the first of the next. The run simulates about 39.5 million cycles and prints its wall time.
+   * - ``test_two_wheels_and_a_third_value``
+     - pieces at T = 3 us, then 5 us while those are out, then a third value of 2 us written while both are out: those pieces are timed with 5 us, and pieces issued once the 3 us ones have expired get 2 us on the freed wheel
 
 Targets
 -------

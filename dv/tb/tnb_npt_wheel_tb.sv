@@ -1,0 +1,31 @@
+// Timer wheel with a free-running clock, for runs of tens of millions of cycles.
+module tnb_npt_wheel_tb
+  import tnb_pkg::*;
+#(
+    parameter int HALF_PERIOD_NS = 1
+) (
+    output logic                          o_clk,
+    input  logic                          i_rst_n,
+    input  logic [TIMEOUT_US_W-1:0]       i_timeout_us,
+    input  logic [1:0]                    i_busy,
+    output logic                          o_active,
+    output logic [1:0][WHEEL_W-1:0]       o_slot,
+    output logic [1:0]                    o_advance
+);
+
+  // CLOCK
+  initial o_clk = 1'b0;
+  always #(HALF_PERIOD_NS * 1ns) o_clk = ~o_clk;
+
+  // WHEEL
+  tnb_npt_wheel u_wheel (
+      .i_clk       (o_clk),
+      .i_rst_n     (i_rst_n),
+      .i_timeout_us(i_timeout_us),
+      .i_busy      (i_busy),
+      .o_active    (o_active),
+      .o_slot      (o_slot),
+      .o_advance   (o_advance)
+  );
+
+endmodule

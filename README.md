@@ -70,7 +70,7 @@ make -k lint elab formal mutants test coverage
 | `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, waivers in `dv/lint.vlt` and the Makefile, each with its reason |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of ordering, tag ownership, one answer per read and the containment re-arm rules at small sizes (`dv/formal`), whose concurrent forms also run in every simulation |
-| `make test` | every cocotb module in `dv/tests` on one Verilator build, from random initial state |
+| `make test` | every cocotb module in `dv/tests` on the Verilator build of `tnb_top` (of their unit for `test_npt` and `test_wheel`), from random initial state |
 | `make coverage` | with `make test`: line and branch coverage of `rtl/` (at least 90 % each) and every cover point of the test plan, exclusions in `dv/coverage/exclusions.txt` with their reasons |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail in simulation (at most two rows waived as equivalent, each with its reason) |
 | `make model` | the Murphi models of the ordering and tag protocols (rumur, outside CI) |
@@ -92,7 +92,7 @@ make -k lint elab formal mutants test coverage
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
 - `make pnr` has never been run, so there are no layout, hold or fast-corner figures, and the gate-level check of the netlist from X has not been done.
-- `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`.
+- `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
@@ -102,6 +102,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_msix_raise_and_mask_timing` passes but its mask sweep never reaches the outcome where a vector masked before the egress takes it waits in the PBA. Only `test_msg` covers that outcome.
 - `test_cont_races.test_link_down_at_completion_grant` passes but cannot tell an answer built after the event from one the egress chose before it, because the first TLP after an event may carry either.
+- `test_wheel.test_window_1_and_7_us_from_every_cycle_of_a_slot` fails. A piece issued in the first cycle of some slots expires 647 cycles after its issue at T = 1 us, where T + T/8 is 646.875 cycles, and 4,529 cycles after it at T = 7 us, where T + T/8 is 4,528.125. The prescaler makes 575 cycles from eighth-microsecond ticks of 71 and 72 cycles, so when T is not a multiple of 8 the nine wheel steps of a piece can pass the bound by a fraction of a cycle. At T = 8 and 50,000 us every piece lands inside the window.
 - `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
