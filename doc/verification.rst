@@ -562,7 +562,7 @@ These tests place an event or a register write at a chosen cycle against a TLP o
    * - ``test_flr_late_completion_dropped``
      - far FLR with three pieces outstanding at B (two held, one never answered, far Extended Tag Field Enable clear): one CA each. After re-arm 40 reads never take a held tag, the unanswered piece's tag is not used within 2T of its header, the late completions are dropped without a log or count, and 32 reads held at once then use every tag and get their data
    * - ``test_link_down_at_completion_grant``
-     - link B down at each cycle from six before to three after the cycle in which TX A takes the answer's first completion (measured in a round without an event, no backpressure): one answer per read, a synthesized one never before the event, and real data only if it started by the event's boundary or as the one TLP that may follow it
+     - link B down at each cycle from twelve before to five after the cycle in which TX A takes the answer's first completion (measured in a round without an event, no backpressure): one answer per read, a synthesized one never before the event, and real data only if it started by the event's boundary or as the one TLP that may follow it. Real data that starts after the boundary while TX A had no TLP on the port at the boundary had nothing to be chosen to follow, so it counts as built after the event and fails. The sweep must reach both CA and real data
    * - ``test_link_down_at_last_part``
      - a 1 KB read in four pieces of 64-byte far completions, link B down 1 to 9 cycles after the header of its last part is taken on RX B, all-ones mode: the same checks
    * - ``test_flr_between_split_completions``
@@ -570,7 +570,7 @@ These tests place an event or a register write at a chosen cycle against a TLP o
    * - ``test_answer_kind_for_queued_not_started``
      - 24 reads of 512 bytes with all data arrived and TX X held, then the far link drops: every read gets the synthesized response except at most the one answer already offered on the held port. CA mode from A, all-ones mode from B
    * - ``test_msix_raise_and_mask_timing``
-     - a vector raised again while its write waits on a held TX B, with TX B released at 22 offsets: sent once or twice, twice exactly when the write started no later than the second raise, with one threshold for every round. The Mask bit set while TX B holds two local completions ahead of the vector, released at 16 offsets: either sent before the unmask with PBA clear or held in the PBA, sent once in all, with one threshold. In every round run so far the vector was sent, so the outcome held in the PBA is reached only by ``test_msix_masks_pba_and_doorbell_mask``
+     - a vector raised again while its write waits on a held TX B, with TX B released at 22 offsets: sent once or twice, twice exactly when the write started no later than the second raise, with one threshold for every round. The Mask write presented on RX B from thirty cycles before to sixty after the doorbell that raises the vector: either sent before the unmask with PBA clear or held in the PBA, sent once in all, with one threshold, held whenever the Mask write is taken twenty or more cycles before the doorbell, and both outcomes reached. The offsets and outcomes are printed. Zero posted credit on TX B does not keep the egress from taking a vector, so the sweep moves the Mask write across the raise. The model decodes the Mask write after the doorbell in every round, which leaves both outcomes open to the scoreboard
    * - ``test_second_initiate_flr_while_first_waits``
      - two Initiate FLR writes from host B while TX B holds the first completion: both completed with SC, one run of RX B ready low long enough for a function reset, code 4 recorded for B, A's reads answered, ``CONT_DROPPED``, re-arm and traffic
    * - ``test_cont_status_flush_finished_while_side_down``
@@ -593,6 +593,10 @@ These tests reach places the other containment tests do not: local completions a
      - three Initiate FLR writes behind a held TX B: one reset, the two covered completions after it ends with the Completer ID from before it. A link down during the reset, and a hot reset after it with TX B held, each drop the covered completion
    * - ``test_second_initiate_flr_around_first_completion``
      - a second Initiate FLR write taken on RX B from four cycles before to three after the first completion starts: covered up to the cycle after that start (one reset, completion after it), otherwise taken only after the reset ends and followed by a reset of its own
+   * - ``test_config_read_around_initiate_flr_completion``
+     - a configuration read of the Command register presented on RX B from ten cycles before to 32 after TX B is released with an Initiate FLR completion waiting. Taken behind the Initiate FLR write it is answered exactly once, after the reset has ended, with the Completer ID from before the reset and the value from before it or as the reset left it. Taken after the reset it is answered with the ID and value the reset left. The read bypasses the model, and the test builds both answers from the model's side state. The sweep must reach both sides of the reset
+   * - ``test_bar0_write_around_initiate_flr_completion``
+     - a BAR0 write of the high base DW of an unused segment, which a function reset keeps, over the same window. Taken behind the Initiate FLR write it is applied or not, with nothing logged. Taken after the reset, down to the first cycle after it, it is refused with cause 4. The entry, ``ERR_CAUSE`` and Device Status are read after re-enumeration, and the sweep must reach both sides
    * - ``test_bar_writes_with_partial_byte_enables``
      - configuration writes to offsets 0x10 to 0x24 on both sides with fifteen byte enable patterns (each lane alone, mixed, none), read back against the model. Every BAR is then moved with partial writes and used for BAR0 reads and window traffic
    * - ``test_far_error_completion_at_requester_event``

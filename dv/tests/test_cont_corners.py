@@ -6,10 +6,11 @@ from tb.env import INITIATED_RESET_CYCLES, LAYOUTS
 from tb.host import RequestAborted
 from tb.memory import Answer
 from tb.model import (
-    BAR0_ID_VALUE, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, DEVCTL_INITIATE_FLR, ERR_VALID, MASK64,
-    REG_CNT_MALFORMED, REG_CNT_UNEXP_CPL, REG_ERR_CAUSE, REG_ID, REG_SIDE, REG_WINDOWS,
+    BAR0_ID_VALUE, CAUSE_MEMORY_DISABLED, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, DEVCTL_INITIATE_FLR,
+    DEVSTS_UR, ERR_VALID, MASK64, REG_CNT_MALFORMED, REG_CNT_UNEXP_CPL, REG_ERR_CAUSE, REG_ID, REG_SEG_TABLE, REG_SIDE,
+    REG_WINDOWS, RxItem, SideState,
 )
-from tb.tlp_stream import TnbTlp, header_dwords
+from tb.tlp_stream import TnbTlp, header_dwords, tlp_diff
 from test_cont import (
     BOUND, PAGE, Traffic, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_errors,
     clear_record, place_offset, reenumerate, set_all_ones, start, wait_answers, with_context,
@@ -267,6 +268,275 @@ async def test_second_initiate_flr_around_first_completion(dut):
     assert not problems, "; ".join(problems)
     assert {delta <= 1 for _, delta, _ in outcomes} == {True, False}, f"the sweep did not cross the window: {outcomes}"
     await after_rearm_traffic(env, writes=10, reads=4)
+
+
+# REQUESTS AROUND THE FIRST INITIATE FLR COMPLETION
+PROBE_LEADS = tuple(range(-10, 8)) + tuple(range(8, 33, 3))
+PROBE_ENTRY = REG_SEG_TABLE[1] + 8 * 7 + 4  # base bits 63:32 of an unused segment, which a function reset keeps
+PROBE_LIMIT = 600
+
+
+class Claimed:
+    """TLPs that the test judges itself: the model does not decode them and the scoreboard leaves their
+    completions to the test, because a function reset between the model's decision and the bridge's makes
+    either state a legal source of the answer."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.answers = {}  # (requester, tag) -> [(cycle, completion)]
+        self.dispatched = {}  # id of a claimed TLP -> cycle it took its place on RX
+        self.dispatch = env.dispatch
+        self.observe = env.scoreboard.observe_completion
+        env.dispatch = self.dispatch_hook
+        env.scoreboard.observe_completion = self.observe_hook
+
+    def dispatch_hook(self, ctrl, frame, item):
+        if getattr(item.tlp, "claimed", False):
+            self.dispatched[id(item.tlp)] = self.env.cycle
+            ctrl.queue_rx(frame, item.tlp)
+            return None
+        return self.dispatch(ctrl, frame, item)
+
+    def observe_hook(self, name, tlp, cycle):
+        key = (int(tlp.requester_id), tlp.tag)
+        if name == self.side.name and key in self.answers:
+            self.answers[key].append((cycle, tlp))
+            return
+        self.observe(name, tlp, cycle)
+
+    def send(self, tlp):
+        tlp.claimed = True
+        if tlp.fmt_type not in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64):
+            self.answers[(int(tlp.requester_id), tlp.tag)] = []
+        self.side.host.send(tlp)
+
+    def seen(self, tlp):
+        return self.answers[(int(tlp.requester_id), tlp.tag)]
+
+    def forget(self, tlp):
+        self.answers.pop((int(tlp.requester_id), tlp.tag), None)
+
+    async def request(self, tlp, what):
+        """Send a claimed non-posted TLP and return its one completion."""
+        self.send(tlp)
+        await self.env.wait_for(lambda: self.seen(tlp), PROBE_LIMIT, f"{what}: completion")
+        await self.env.cycles(20)
+        answers = self.seen(tlp)
+        self.forget(tlp)
+        assert len(answers) == 1, f"{what}: {len(answers)} completions for one request"
+        return answers[0][1]
+
+    def close(self):
+        del self.env.dispatch
+        del self.env.scoreboard.observe_completion
+
+
+def rx_item(tlp):
+    dwords = header_dwords(tlp)
+    payload = bytes(tlp.data) if tlp.has_data() else b""
+    return RxItem(dwords + [0] * (4 - len(dwords)), payload, (len(payload) + 63) // 64, tlp)
+
+
+def config_read_answer(env, state, tlp):
+    """The model's completion to a configuration read, with the given side state as completer."""
+    item = rx_item(tlp)
+    return env.model.completion(state, item, CplStatus.SC, TlpType.CPL_DATA, 4, 0, data=[state.cfg_read(item.config_register)])
+
+
+def table_write(side, offset, value):
+    host = side.host
+    address = host.bars[0] + offset
+    tlp = host.memory_tlp(True, address)
+    tlp.address = address
+    tlp.data = bytearray((value & 0xFFFFFFFF).to_bytes(4, "little"))
+    tlp.length = 1
+    tlp.first_be, tlp.last_be = 0xF, 0
+    return tlp
+
+
+def latest_event(env, name, code):
+    """(event cycle, boundary) of the latest event of side name with code."""
+    for cycle, settle_by, codes in reversed(env.scoreboard.events):
+        if codes.get(name) == code:
+            return cycle, settle_by
+    raise AssertionError(f"testbench: no event {code} of side {name} recorded")
+
+
+async def probe_round(env, claimed, kind, lead, what):
+    """One Initiate FLR write held on TX B, TX B released, and the probe (a configuration read of the Command
+    register or a BAR0 write of a segment base) presented lead cycles from the release. Returns what the
+    judging needs."""
+    side = env.b
+    side.ctrl.tx_pause(1.0)
+    first = flr_write(side)
+    task = cocotb.start_soon(outcome(side.host.request(first)))
+    await env.wait_for(lambda: getattr(first, "rx_end", None) is not None, 2_000, f"{what}: Initiate FLR write on RX B")
+    await env.cycles(30)
+    before = {"id": int(side.state.pcie_id), "answer": None}
+    if kind == "read":
+        probe = side.host.config_tlp(TlpType.CFG_READ_0, CFG_COMMAND)
+        before["answer"] = config_read_answer(env, side.state, probe)
+    else:
+        probe = table_write(side, PROBE_ENTRY, env.rng.getrandbits(32))
+    watch = ReadyWatch(env, side)
+    release = env.cycle + 16
+    for cycle, action in sorted([(release, "release"), (release + lead, "probe")], key=lambda pair: pair[0]):
+        await at_cycle(env, cycle)
+        if action == "release":
+            side.ctrl.tx_pause(0)
+        else:
+            claimed.send(probe)
+    await env.cycles(400)
+    watch.stop()
+    result = await task
+    assert result is not None and result.status == CplStatus.SC, f"{what}: Initiate FLR write completed with {result}"
+    started = header_cycle(side, result)
+    resets = watch.resets()
+    assert len(resets) == 1 and resets[0][0] > started, \
+        f"{what}: RX B low for runs {resets} around the Initiate FLR completion in cycle {started}, expected one reset"
+    taken = getattr(probe, "rx_cycle", None)
+    assert taken is not None, f"{what}: probe not taken on RX B within 400 cycles of the release"
+    event, boundary = latest_event(env, side.name, 4)
+    return {"probe": probe, "before": before, "started": started, "reset": resets[0], "taken": taken,
+            "boundary": boundary, "dispatched": claimed.dispatched.pop(id(probe), None)}
+
+
+def judge_read(env, claimed, trial, what):
+    """A configuration read behind the Initiate FLR write is completed once after the reset has ended, with the
+    Completer ID from before it and the register as it was before the reset or as the reset left it. One taken
+    after the reset is answered like any other, from the state the reset left."""
+    side = env.b
+    probe = trial["probe"]
+    answers = claimed.seen(probe)
+    claimed.forget(probe)
+    begin, length = trial["reset"]
+    end = begin + length
+    taken = trial["taken"]
+    assert answers, f"{what}: taken on RX B in cycle {taken} (reset {begin} to {end}) and never answered"
+    assert len(answers) == 1, f"{what}: {len(answers)} completions for one configuration read"
+    cycle, seen = answers[0]
+    fresh = SideState(side.name, env.model.seg_shifts)
+    if taken < begin:
+        assert cycle >= end - 1, \
+            f"{what}: taken on RX B in cycle {taken} behind the Initiate FLR write and answered in cycle {cycle}, " \
+            f"before the reset ({begin} to {end}) ended"
+        kept = trial["before"]["answer"]
+        cleared = TnbTlp(kept)
+        cleared.data = bytearray(fresh.cfg_read(CFG_COMMAND).to_bytes(4, "little"))
+        candidates = {"behind, value before the reset": kept, "behind, value the reset left": cleared}
+    else:
+        candidates = {"after": config_read_answer(env, fresh, probe)}
+    for label, want in candidates.items():
+        if seen == want:
+            return label
+    first = next(iter(candidates.values()))
+    raise AssertionError(f"{what}: answer in cycle {cycle} to a read taken in cycle {taken} (reset {begin} to {end}) "
+                         f"differs: {tlp_diff(first, seen)}")
+
+
+async def judge_write(env, claimed, trial, old, what):
+    """A BAR0 write of a segment base behind the Initiate FLR write is applied before the reset or not at all, and
+    leaves no log. Taken after the reset it is refused with cause 4 (Memory Space Enable clear). The base bits are
+    kept by the function reset, so the value read after re-enumeration shows which."""
+    side = env.b
+    probe = trial["probe"]
+    begin, length = trial["reset"]
+    end = begin + length
+    taken = trial["taken"]
+    item = rx_item(probe)
+    new = item.payload_dword(0)
+
+    status_read = side.host.config_tlp(TlpType.CFG_READ_0, CFG_DEVICE_CONTROL)
+    reply = await claimed.request(status_read, f"{what}: Device Status")
+    status = int.from_bytes(reply.data[:4], "little") >> 16
+    logged = bool(status & DEVSTS_UR)
+    if logged:
+        side.state.log(CAUSE_MEMORY_DISABLED, item.dwords, False)
+    await reenumerate(env, side)
+    value = (await claimed.request(bar0_read_tlp(side, PROBE_ENTRY), f"{what}: segment base read back")).data
+    value = int.from_bytes(value[:4], "little")
+    cause = (await claimed.request(bar0_read_tlp(side, REG_ERR_CAUSE), f"{what}: ERR_CAUSE")).data
+    cause = int.from_bytes(cause[:4], "little")
+    applied = value == new and new != old
+    if applied:
+        entry = side.state.segments[1][7]
+        entry.base_high = new
+        entry.high_known = True
+    assert value in (old, new), f"{what}: segment base reads {value:#x}, written {new:#x} over {old:#x}"
+    if taken >= end:
+        assert not applied and logged and cause == ERR_VALID | CAUSE_MEMORY_DISABLED, \
+            f"{what}: taken in cycle {taken}, after the reset ({begin} to {end}), reads {value:#x} with ERR_CAUSE " \
+            f"{cause:#x} and Device Status {status:#x}, expected refused with cause 4"
+        label = "refused"
+    else:
+        assert not logged and cause == 0, \
+            f"{what}: taken in cycle {taken}, before the reset ({begin} to {end}), logged ERR_CAUSE {cause:#x} with " \
+            f"Device Status {status:#x}"
+        label = "applied" if applied else "not applied"
+    return label
+
+
+async def probe_sweep(dut, seed, kind):
+    env = await start(dut, seed, watchdog=400_000, rx_gaps=0, tx_pause=0)
+    side = env.b
+    old = 0x0000_0051
+    if kind == "write":
+        await side.host.bar0_write(PROBE_ENTRY, [old])
+        await env.quiesce()
+    claimed = Claimed(env, side)
+    outcomes, problems = [], []
+    for lead in PROBE_LEADS:
+        what = f"{'configuration read' if kind == 'read' else 'BAR0 write'} presented {lead:+d} cycles from the TX release"
+        trial = await probe_round(env, claimed, kind, lead, what)
+        try:
+            if kind == "read":
+                label = judge_read(env, claimed, trial, what)
+            else:
+                label = await judge_write(env, claimed, trial, old, what)
+        except AssertionError as error:
+            # recorded, and the sweep goes on so that the log shows every offset
+            problems.append(str(error))
+            label = "failed"
+        if kind == "write":
+            old = side.state.segments[1][7].base_high
+            if not side.state.memory_enable:
+                await reenumerate(env, side)
+        begin, length = trial["reset"]
+        outcomes.append((lead, trial["taken"] - trial["started"], trial["taken"] - begin - length, label))
+        if kind == "read":
+            await reenumerate(env, side)
+        await check_record(side.peer, 4, side.name, what)
+        await check_dropped(env, side.peer, what)
+        await clear_errors(side)
+        await clear_record(env)
+        await env.rearm()
+    claimed.close()
+    env.log.info("%s sweep (lead, RX take minus first completion, RX take minus reset end, outcome): %s", kind, outcomes)
+    before = [row for row in outcomes if row[1] < 0]
+    after = [row for row in outcomes if row[2] >= 0]
+    assert before and after, f"the sweep did not reach both sides of the reset: {outcomes}"
+    await after_rearm_traffic(env, writes=10, reads=4)
+    assert not problems, f"{len(problems)} of {len(outcomes)} rounds failed: " + "; ".join(problems)
+
+
+@cocotb.test()
+@with_context
+async def test_config_read_around_initiate_flr_completion(dut):
+    """A configuration read of the Command register reaches RX B from ten cycles before to thirty after the first
+    Initiate FLR completion starts on TX B. Taken behind the Initiate FLR write it is answered once after the
+    reset, with the Completer ID from before it. Taken after the reset it is answered from the state the reset
+    left."""
+    await probe_sweep(dut, "cfg_probe_indigo", "read")
+
+
+@cocotb.test()
+@with_context
+async def test_bar0_write_around_initiate_flr_completion(dut):
+    """A BAR0 write of a segment base reaches RX B over the same window. Taken well before the reset it is applied
+    and kept by the reset, taken after the reset it is refused with cause 4, and in between it is applied or
+    discarded without a log."""
+    await probe_sweep(dut, "bar0_probe_jade", "write")
 
 
 # PARTIAL BYTE ENABLES ON THE BARS

@@ -181,8 +181,38 @@ async def test_flr_late_completion_dropped(dut):
 
 
 # LINK DOWN AROUND THE ANSWER
-async def race_round(env, host_side, offset, size, anchor, what):
-    """One read of the far memory with the far link dropped offset cycles from the anchor cycle the callable gives."""
+class PortWatch:
+    """Whether a TLP is on the TX port of one side in each cycle, as the controller samples it."""
+
+    def __init__(self, side):
+        self.ctrl = side.ctrl
+        self.busy = {}
+        self.sample = side.ctrl.sample_tx
+        side.ctrl.sample_tx = self.hook
+
+    def hook(self, cycle):
+        valid = self.ctrl.tx_bus.tvalid.value
+        self.busy[cycle] = bool(self.ctrl.tx_beats) or (valid.is_resolvable and bool(int(valid)))
+        self.sample(cycle)
+
+    def close(self):
+        del self.ctrl.sample_tx
+
+
+def built_after_event(port, kind, first, event):
+    """Real data whose first completion starts after the boundary can only be the TLP that the egress had chosen
+    to follow the one on the port. With the port empty at the boundary there was no such TLP, so the answer was
+    built after the event."""
+    boundary = event + EVENT_LATENCY
+    if kind != "data" or first <= boundary or port.busy.get(boundary, False):
+        return None
+    return f"real data started in cycle {first}, {first - boundary} after the boundary {boundary} of the event in " \
+           f"cycle {event}, with TX empty at the boundary"
+
+
+async def race_round(env, host_side, offset, size, anchor, what, port=None):
+    """One read of the far memory with the far link dropped offset cycles from the anchor cycle the callable gives.
+    With port, real data built after the event is returned as a problem."""
     far = host_side.peer
     mark = len(far.mem.requests)
     handle = host_side.host.window_read(0, place_offset((0, 2), 0xC_0000 + 0x1000 * (env.rng.randrange(32))), size)
@@ -194,8 +224,11 @@ async def race_round(env, host_side, offset, size, anchor, what):
     await wait_answers(env, [handle], BOUND + 200, what)
     kind, first = check_one_answer(env, host_side, handle, event, what)
     assert first <= event + BOUND, f"{what}: answered in cycle {first}, more than {BOUND} cycles after the event"
+    problem = None if port is None else built_after_event(port, kind, first, event)
     await env.cycles(100)
     await rearm_after(env, far, what)
+    if port is not None:
+        return kind, first - event, problem
     return kind, first - event
 
 
@@ -210,8 +243,9 @@ async def last_part_taken(env, far, mark, pieces, what):
 @cocotb.test()
 @with_context
 async def test_link_down_at_completion_grant(dut):
-    """The far link drops at each cycle from six before to three after the cycle in which the answer's first
-    completion is taken by TX A (from a round without an event): one answer each, real or CA as the rules allow."""
+    """The far link drops at each cycle from twelve before to five after the cycle in which the answer's first
+    completion is taken by TX A (from a round without an event): one answer each, real or CA as the rules allow,
+    both reached, and no real data from an answer built after the event while TX A was empty."""
     env = await start(dut, "grant_sweep_slate", watchdog=500_000, tx_pause=0, rx_gaps=0)
     host_side, far = env.a, env.b
     far.mem.latency = 16
@@ -229,13 +263,21 @@ async def test_link_down_at_completion_grant(dut):
     env.log.info("answer taken by TX A %d cycles after the last far completion header", gap)
     await env.quiesce()
 
-    outcomes = []
-    for offset in range(max(1, gap - 6), gap + 4):
+    outcomes, problems = [], []
+    port = PortWatch(host_side)
+    for offset in range(max(1, gap - 12), gap + 6):
         what = f"link B down {offset - gap:+d} cycles from the answer grant"
-        outcomes.append((offset - gap, *await race_round(env, host_side, offset, 512, last_part, what)))
+        kind, after, problem = await race_round(env, host_side, offset, 512, last_part, what, port)
+        outcomes.append((offset - gap, kind, after))
+        if problem:
+            problems.append(f"{what}: {problem}")
+    port.close()
     env.log.info("grant sweep (offset, answer, start after event): %s", outcomes)
-    assert len(outcomes) >= 8, f"only {len(outcomes)} offsets fit before the grant"
+    assert len(outcomes) >= 14, f"only {len(outcomes)} offsets fit before the grant"
+    kinds = {kind for _, kind, _ in outcomes}
+    assert kinds == {"CA", "data"}, f"the sweep reached only {kinds}: {outcomes}"
     await after_rearm_traffic(env, writes=10, reads=6)
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
@@ -368,6 +410,35 @@ async def test_answer_kind_for_queued_not_started(dut):
 
 # MSI-X RAISE AND MASK AGAINST THE EGRESS
 VECTOR = 4
+MASK_OFFSETS = tuple(range(-30, -10, 4)) + tuple(range(-10, 20)) + tuple(range(20, 61, 5))
+MASK_MARGIN = 20  # a Mask write taken this many cycles before the doorbell is applied before the raise
+
+
+class DeferredDecode:
+    """Keeps the model from decoding one RX TLP until decode(), so that it sees the Mask write after the doorbell
+    and leaves both outcomes open; the test then places the outcome itself."""
+
+    def __init__(self, env, tlp):
+        self.env = env
+        self.tlp = tlp
+        self.items = []
+        self.dispatch = env.dispatch
+        env.dispatch = self.hook
+
+    def hook(self, ctrl, frame, item):
+        if item.tlp is self.tlp:
+            self.items.append((ctrl.name, item))
+            ctrl.queue_rx(frame, item.tlp)
+            return None
+        return self.dispatch(ctrl, frame, item)
+
+    def decode(self):
+        del self.env.dispatch
+        for name, item in self.items:
+            outcome = self.env.model.receive(name, item)
+            outcome.rx_tlp = item.tlp
+            outcome.source = name
+            self.env.scoreboard.expect(name, outcome)
 
 
 def consistent_threshold(samples, low_outcome):
@@ -381,7 +452,8 @@ def consistent_threshold(samples, low_outcome):
 async def test_msix_raise_and_mask_timing(dut):
     """The last two rules of MSI-X. A vector raised again around the cycle its write starts on a held TX B is sent
     once if raised before that cycle and twice from it on. A Mask bit set around the cycle the egress takes the
-    vector (TX held behind two local completions) leaves it sent at once or held in the PBA and sent once unmasked."""
+    vector, with the Mask write moved from thirty cycles before to sixty after the doorbell that raises it, leaves
+    it sent at once or held in the PBA and sent once unmasked, and the sweep reaches both."""
     env = await msg_start(dut, "msix_race_lichen", rx_gaps=0)
     near, far = env.a, env.b
     bit = 1 << VECTOR
@@ -418,25 +490,25 @@ async def test_msix_raise_and_mask_timing(dut):
     assert {count for _, count in raised} == {1, 2}, f"the sweep did not cross the start of the write: {raised}"
     await settle(env)
 
-    # Mask bit set around the take, with two local completions filling the port and the stage behind it
+    # Mask bit set around the raise and the take. Zero posted credit on TX B does not keep the egress from
+    # taking a vector, so the Mask write is moved across the doorbell that raises it instead.
+    far.ctrl.tx_pause(0)
     masked = []
-    for offset in range(0, 48, 3):
+    for offset in MASK_OFFSETS:
         await far.host.bar0_write(REG_DB_STATUS, [bit])
-        await env.cycles(40)
-        far.ctrl.tx_pause(1.0)
-        await env.cycles(4)
+        await settle(env)
         mark = view.mark()
-        ahead = [cocotb.start_soon(read(far, REG_DB_STATUS)) for _ in range(3)]
-        await env.cycles(100)
-        near.host.send(posted_write_tlp(near, REG_PEER_DB_SET, [bit]))
-        await env.cycles(200)
+        doorbell = posted_write_tlp(near, REG_PEER_DB_SET, [bit])
         mask = posted_write_tlp(far, entry_offset(VECTOR, ENTRY_CONTROL), [VECTOR_MASKED])
-        far.host.send(mask)
-        await at_cycle(env, env.cycle + offset)
-        released = env.cycle
-        far.ctrl.tx_pause(0.3)
-        for task in ahead:
-            await task
+        held = DeferredDecode(env, mask)
+        base = env.cycle + 40
+        for cycle, action in sorted([(base, "doorbell"), (base + offset, "mask")], key=lambda pair: pair[0]):
+            await at_cycle(env, cycle)
+            if action == "doorbell":
+                near.host.send(doorbell)
+            else:
+                far.host.send(mask)
+        held.decode()
         await env.cycles(300)
         sent = view.seen(mark).count(VECTOR)
         pending = (await read(far, REG_MSIX_PBA)) >> VECTOR & 1
@@ -447,10 +519,15 @@ async def test_msix_raise_and_mask_timing(dut):
         total = view.seen(mark).count(VECTOR)
         assert total == 1, f"mask offset {offset}: vector sent {total} times in all, expected once"
         assert not (await read(far, REG_MSIX_PBA)) >> VECTOR & 1, f"mask offset {offset}: PBA bit left set after unmask"
-        masked.append((released - mask.rx_cycle, "sent" if sent else "held"))
-    env.log.info("mask sweep (TX release minus RX of the mask write, outcome): %s", masked)
-    assert consistent_threshold(masked, "sent"), \
-        f"vector held by its mask in a round whose TX was released sooner than a round where it was sent: {masked}"
+        delta = mask.rx_cycle - doorbell.rx_cycle
+        masked.append((delta, "sent" if sent else "held"))
+        if delta <= -MASK_MARGIN:
+            assert not sent, f"mask offset {offset}: Mask write taken {-delta} cycles before the doorbell, vector sent"
+    env.log.info("mask sweep (RX of the mask write minus RX of the doorbell, outcome): %s", masked)
+    assert consistent_threshold(masked, "held"), \
+        f"vector held by its mask in a round whose Mask write came later than a round where it was sent: {masked}"
+    reached = {outcome for _, outcome in masked}
+    assert reached == {"sent", "held"}, f"the mask sweep reached only {reached}: {masked}"
     await settle(env)
     env.check()
 
