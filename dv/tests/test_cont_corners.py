@@ -285,7 +285,6 @@ class Claimed:
         self.env = env
         self.side = side
         self.answers = {}  # (requester, tag) -> [(cycle, completion)]
-        self.dispatched = {}  # id of a claimed TLP -> cycle it took its place on RX
         self.dispatch = env.dispatch
         self.observe = env.scoreboard.observe_completion
         env.dispatch = self.dispatch_hook
@@ -293,7 +292,6 @@ class Claimed:
 
     def dispatch_hook(self, ctrl, frame, item):
         if getattr(item.tlp, "claimed", False):
-            self.dispatched[id(item.tlp)] = self.env.cycle
             ctrl.queue_rx(frame, item.tlp)
             return None
         return self.dispatch(ctrl, frame, item)
@@ -355,14 +353,6 @@ def table_write(side, offset, value):
     return tlp
 
 
-def latest_event(env, name, code):
-    """(event cycle, boundary) of the latest event of side name with code."""
-    for cycle, settle_by, codes in reversed(env.scoreboard.events):
-        if codes.get(name) == code:
-            return cycle, settle_by
-    raise AssertionError(f"testbench: no event {code} of side {name} recorded")
-
-
 async def probe_round(env, claimed, kind, lead, what):
     """One Initiate FLR write held on TX B, TX B released, and the probe (a configuration read of the Command
     register or a BAR0 write of a segment base) presented lead cycles from the release. Returns what the
@@ -373,10 +363,10 @@ async def probe_round(env, claimed, kind, lead, what):
     task = cocotb.start_soon(outcome(side.host.request(first)))
     await env.wait_for(lambda: getattr(first, "rx_end", None) is not None, 2_000, f"{what}: Initiate FLR write on RX B")
     await env.cycles(30)
-    before = {"id": int(side.state.pcie_id), "answer": None}
+    before = None
     if kind == "read":
         probe = side.host.config_tlp(TlpType.CFG_READ_0, CFG_COMMAND)
-        before["answer"] = config_read_answer(env, side.state, probe)
+        before = config_read_answer(env, side.state, probe)
     else:
         probe = table_write(side, PROBE_ENTRY, env.rng.getrandbits(32))
     watch = ReadyWatch(env, side)
@@ -397,9 +387,7 @@ async def probe_round(env, claimed, kind, lead, what):
         f"{what}: RX B low for runs {resets} around the Initiate FLR completion in cycle {started}, expected one reset"
     taken = getattr(probe, "rx_cycle", None)
     assert taken is not None, f"{what}: probe not taken on RX B within 400 cycles of the release"
-    event, boundary = latest_event(env, side.name, 4)
-    return {"probe": probe, "before": before, "started": started, "reset": resets[0], "taken": taken,
-            "boundary": boundary, "dispatched": claimed.dispatched.pop(id(probe), None)}
+    return {"probe": probe, "before": before, "started": started, "reset": resets[0], "taken": taken}
 
 
 def judge_read(env, claimed, trial, what):
@@ -421,7 +409,7 @@ def judge_read(env, claimed, trial, what):
         assert cycle >= end - 1, \
             f"{what}: taken on RX B in cycle {taken} behind the Initiate FLR write and answered in cycle {cycle}, " \
             f"before the reset ({begin} to {end}) ended"
-        kept = trial["before"]["answer"]
+        kept = trial["before"]
         cleared = TnbTlp(kept)
         cleared.data = bytearray(fresh.cfg_read(CFG_COMMAND).to_bytes(4, "little"))
         candidates = {"behind, value before the reset": kept, "behind, value the reset left": cleared}
