@@ -17,6 +17,7 @@ module tnb_cont
     output logic            o_event,
     output logic     [ 1:0] o_fail,             // bit 0 side A
     output logic     [ 1:0] o_fail_link,
+    output logic     [ 1:0] o_fail_stall,
     output logic            o_epoch,
     output logic            o_contained,
     output logic            o_a_irq,
@@ -124,6 +125,7 @@ module tnb_cont
   event_e             side_code      [SIDES];
   logic   [SIDES-1:0] side_event;
   logic   [SIDES-1:0] side_link;
+  logic   [SIDES-1:0] side_stall;
   logic               event_now;
 
   assign link_down      = link_up_prev_r & ~link_up_r;
@@ -147,6 +149,7 @@ module tnb_cont
       end
       side_event[s] = (side_code[s] != EVENT_NONE);
       side_link[s]  = link_down[s] || hot_reset_rise[s];
+      side_stall[s] = (side_code[s] == EVENT_STALL);
     end
   end
 
@@ -237,6 +240,7 @@ module tnb_cont
   // PULSES
   logic [SIDES-1:0] fail_r;
   logic [SIDES-1:0] fail_link_r;
+  logic [SIDES-1:0] fail_stall_r;
   logic             epoch_r;
   logic [SIDES-1:0] irq_r;
   logic [SIDES-1:0] irq_nxt;
@@ -247,25 +251,27 @@ module tnb_cont
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      idle_run_r  <= '0;
-      flushed_r   <= 1'b0;
-      contained_r <= 1'b0;
-      armed_r     <= '0;
-      event_r     <= 1'b0;
-      fail_r      <= '0;
-      fail_link_r <= '0;
-      epoch_r     <= 1'b0;
-      irq_r       <= '0;
+      idle_run_r   <= '0;
+      flushed_r    <= 1'b0;
+      contained_r  <= 1'b0;
+      armed_r      <= '0;
+      event_r      <= 1'b0;
+      fail_r       <= '0;
+      fail_link_r  <= '0;
+      fail_stall_r <= '0;
+      epoch_r      <= 1'b0;
+      irq_r        <= '0;
     end else begin
-      idle_run_r  <= idle_run_nxt;
-      flushed_r   <= (idle_run_nxt == IDLE_RUN_DONE);
-      contained_r <= contained_nxt;
-      armed_r     <= armed_nxt;
-      event_r     <= event_now;
-      fail_r      <= side_event;
-      fail_link_r <= side_event & side_link;
-      epoch_r     <= event_now || rearm_now;
-      irq_r       <= irq_nxt;
+      idle_run_r   <= idle_run_nxt;
+      flushed_r    <= (idle_run_nxt == IDLE_RUN_DONE);
+      contained_r  <= contained_nxt;
+      armed_r      <= armed_nxt;
+      event_r      <= event_now;
+      fail_r       <= side_event;
+      fail_link_r  <= side_event & side_link;
+      fail_stall_r <= side_stall;
+      epoch_r      <= event_now || rearm_now;
+      irq_r        <= irq_nxt;
     end
   end
 
@@ -413,6 +419,7 @@ module tnb_cont
   assign o_event        = event_r;
   assign o_fail         = fail_r;
   assign o_fail_link    = fail_link_r;
+  assign o_fail_stall   = fail_stall_r;
   assign o_epoch        = epoch_r;
   assign o_contained    = contained_r;
   assign o_a_irq        = irq_r[SIDE_A_BIT];
@@ -451,6 +458,10 @@ module tnb_cont
 
   a_fail_link_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fail_link & ~o_fail) == '0);
+
+  a_fail_stall_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fail_stall & ~o_fail) == '0 && (o_fail_stall & o_fail_link) == '0);
 
   a_event_contains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -68,6 +68,7 @@ module tnb_egr
     input  logic                        i_event,
     input  logic                        i_fail,              // this side failed in the event
     input  logic                        i_fail_link,         // by link down or hot reset
+    input  logic                        i_fail_stall,        // by its own egress stall
     input  logic       [STALL_US_W-1:0] i_stall_timeout_us,
     input  logic                        i_us_tick,
     output logic                        o_stall,
@@ -105,10 +106,13 @@ module tnb_egr
   // No TLP is granted in the event cycle and the next, so every source and every unit that marks
   // its queues on the event sees the same set of granted TLPs. A TLP granted before the event is
   // sent, unless this side failed by link, in which case the TLP on the port is cut and the chosen
-  // one is discarded.
+  // one is discarded, or by its own stall, in which case only the chosen one is discarded.
   logic event_d_r;
   logic fail_event;
+  logic stall_fail;
   logic link_cut;
+  logic port_held;
+  logic chosen_discard;
   logic grant_block;
   logic local_flush;
   logic posted_free;
@@ -116,7 +120,14 @@ module tnb_egr
   logic decide;
 
   assign fail_event = i_event && i_fail;
+  assign stall_fail = fail_event && i_fail_stall;
   assign link_cut = i_link_reset || (fail_event && i_fail_link);
+
+  // The TX beat register takes no header while the beat on the port is held or is not the last of
+  // its TLP, so only then is the stall discard given. In any other event cycle the chosen TLP is
+  // moving onto the port and is sent.
+  assign port_held = o_tx_tvalid && (!i_tx_tready || !o_tx_tlast);
+  assign chosen_discard = (fail_event && i_fail_link) || (stall_fail && port_held);
   assign grant_block = i_event || event_d_r || i_func_reset || i_link_reset;
   assign local_flush = fail_event || i_func_reset || i_link_reset;
 
@@ -418,7 +429,7 @@ module tnb_egr
       .o_fcpl_pld_pop  (tx_fcpl_pld_pop),
       .i_link_reset    (i_link_reset),
       .i_link_cut      (link_cut),
-      .i_link_failed   (fail_event && i_fail_link),
+      .i_link_failed   (chosen_discard),
       .o_started       (started),
       .o_started_source(started_source),
       .o_started_retire(started_retire),
@@ -466,29 +477,88 @@ module tnb_egr
     end
   end
 
+  // CHOSEN TLP DROPPED ON A STALL
+  // Open TLPs are granted and have no header taken, at most the header on the port and the chosen
+  // TLP. A read piece or local completion discarded on a stall never starts, so its start is
+  // reported once after the event, in a cycle without a real start. This runs the tag timer of the
+  // read and takes the completion out of the count the configuration space keeps in flight.
+  logic [      1:0] open_r;
+  logic [      1:0] open_nxt;
+  logic             in_tlp_r;  // beats of a TLP taken on the port, not yet its last
+  logic             port_header;
+  logic             chosen_valid;
+  logic             chosen_dropped;
+  logic             read_owed_r;
+  logic             read_owed_nxt;
+  logic             cpl_owed_r;
+  logic             cpl_owed_nxt;
+  logic [TAG_W-1:0] chosen_tag_r;
+
+  assign port_header = o_tx_tvalid && !in_tlp_r;
+  assign chosen_valid = (open_r == 2'(port_header) + 2'd1);
+  assign chosen_dropped = stall_fail && port_held && chosen_valid;
+
+  always_comb begin
+    open_nxt = open_r + 2'(grant != '0) - 2'(started) - 2'(chosen_dropped);
+    if (link_cut) begin
+      open_nxt = '0;
+    end
+
+    read_owed_nxt = (read_owed_r && started) ||
+        (chosen_dropped && (last_grant_r == SOURCE_W'(SRC_READ)));
+    cpl_owed_nxt = (cpl_owed_r && started) ||
+        (chosen_dropped && (last_grant_r == SOURCE_W'(SRC_COMPLETION)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r      <= '0;
+      in_tlp_r    <= 1'b0;
+      read_owed_r <= 1'b0;
+      cpl_owed_r  <= 1'b0;
+    end else begin
+      open_r      <= open_nxt;
+      read_owed_r <= read_owed_nxt;
+      cpl_owed_r  <= cpl_owed_nxt;
+      if (link_cut) begin
+        in_tlp_r <= 1'b0;
+      end else if (o_tx_tvalid && i_tx_tready) begin
+        in_tlp_r <= !o_tx_tlast;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant[SRC_READ]) begin
+      chosen_tag_r <= i_tag;
+    end
+  end
+
   // STARTED HEADERS
-  assign o_p_retire       = started_retire || cut_retire || discard_retire || posted_drop_retire;
-  assign o_drop           = cut_retire || discard_retire || posted_drop;
-  assign o_np_started     = started && (started_source == SOURCE_W'(SRC_READ));
-  assign o_np_started_tag = o_tx_tdata[TAG_LSB+:TAG_W];
-  assign o_fcpl_started   = started && (started_source == SOURCE_W'(SRC_FORWARDED));
-  assign o_fcpl_chosen    = grant[SRC_FORWARDED];
-  assign o_msg_started    = started && (started_source == SOURCE_W'(SRC_MESSAGE));
-  assign o_cpl_chosen     = grant[SRC_COMPLETION];
-  assign o_cpl_started    = started && (started_source == SOURCE_W'(SRC_COMPLETION));
-  assign o_msix_started   = started && (started_source == SOURCE_W'(SRC_MSIX));
+  assign o_p_retire = started_retire || cut_retire || discard_retire || posted_drop_retire;
+  assign o_drop = cut_retire || discard_retire || posted_drop;
+  assign o_np_started = (started && (started_source == SOURCE_W'(SRC_READ))) ||
+      (read_owed_r && !started);
+  assign o_np_started_tag = started ? o_tx_tdata[TAG_LSB+:TAG_W] : chosen_tag_r;
+  assign o_fcpl_started = started && (started_source == SOURCE_W'(SRC_FORWARDED));
+  assign o_fcpl_chosen = grant[SRC_FORWARDED];
+  assign o_msg_started = started && (started_source == SOURCE_W'(SRC_MESSAGE));
+  assign o_cpl_chosen = grant[SRC_COMPLETION];
+  assign o_cpl_started = (started && (started_source == SOURCE_W'(SRC_COMPLETION))) ||
+      (cpl_owed_r && !started);
+  assign o_msix_started = started && (started_source == SOURCE_W'(SRC_MSIX));
 
   // POPS AND ISSUE
-  assign o_p_pop          = pop[SRC_POSTED];
-  assign o_np_pop         = pop[SRC_READ];
-  assign o_cpl_pop        = pop[SRC_COMPLETION];
-  assign o_fcpl_pop       = pop[SRC_FORWARDED];
-  assign o_msg_pop        = pop[SRC_MESSAGE];
-  assign o_msix_pop       = pop[SRC_MSIX];
-  assign o_pld_pop        = tx_pld_pop || posted_pld_pop;
-  assign o_fcpl_pld_pop   = tx_fcpl_pld_pop || forwarded_discard;
-  assign o_issue_valid    = grant[SRC_READ];
-  assign o_issue          = read_issue;
+  assign o_p_pop = pop[SRC_POSTED];
+  assign o_np_pop = pop[SRC_READ];
+  assign o_cpl_pop = pop[SRC_COMPLETION];
+  assign o_fcpl_pop = pop[SRC_FORWARDED];
+  assign o_msg_pop = pop[SRC_MESSAGE];
+  assign o_msix_pop = pop[SRC_MSIX];
+  assign o_pld_pop = tx_pld_pop || posted_pld_pop;
+  assign o_fcpl_pld_pop = tx_fcpl_pld_pop || forwarded_discard;
+  assign o_issue_valid = grant[SRC_READ];
+  assign o_issue = read_issue;
 
   // STALL TIMER AND IDLE
   logic waiting;
@@ -554,7 +624,7 @@ module tnb_egr
 
   a_np_started_is_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_np_started |-> sva_read && o_tx_tdata[TAG_LSB+TAG_W+:8-TAG_W] == '0);
+      o_np_started && started |-> sva_read && o_tx_tdata[TAG_LSB+TAG_W+:8-TAG_W] == '0);
 
   a_fcpl_started_is_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_started |-> sva_completion);
@@ -615,7 +685,33 @@ module tnb_egr
       !stage_valid[SRC_MSIX] && !stage_valid[SRC_FORWARDED]);
 
   a_cpl_started_is_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_started |-> sva_completion);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_started && started |-> sva_completion);
+
+  // Stall discard
+
+  a_open_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r <= 2'd2);
+
+  a_started_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started |-> open_r != '0);
+
+  a_port_header_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_header |-> open_r != '0);
+
+  a_stall_discard_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chosen_discard |-> grant == '0 ##1 grant == '0);
+
+  a_owed_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({read_owed_r, cpl_owed_r}));
+
+  a_owed_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_owed_r || cpl_owed_r) && !started |=> !read_owed_r && !cpl_owed_r);
+
+  a_chosen_dropped_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_dropped |-> i_func_reset);
 
   a_msix_started_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,6 +15,7 @@ module tnb_egr_stall
 
   logic                  run;
   logic                  fire;
+  logic                  rearm;
   logic [STALL_US_W-1:0] count_r;  // ticks counted since the wait began
   logic [STALL_US_W-1:0] count_nxt;
   logic                  fired_r;
@@ -23,19 +24,26 @@ module tnb_egr_stall
 
   // The first tick comes at most one microsecond after the wait begins, so the tick that finds
   // T ticks already counted lands more than T and at most T + 1 microseconds into the wait.
-  assign run  = i_waiting && !i_started && !i_link_reset && !i_func_reset && (i_timeout_us != '0);
-  assign fire = run && i_us_tick && !fired_r && (count_r >= i_timeout_us);
+  assign run   = i_waiting && !i_started && !i_link_reset && !i_func_reset && (i_timeout_us != '0);
+  assign fire  = run && i_us_tick && !fired_r && (count_r >= i_timeout_us);
+
+  // A stall is raised once. The function reset it starts does not re-arm it, only a header taken
+  // or a link reset does, so a partner that stays stalled is not reported again after each reset.
+  assign rearm = i_started || i_link_reset;
 
   always_comb begin
     count_nxt = count_r;
-    fired_nxt = fired_r;
     if (!run) begin
       count_nxt = '0;
+    end else if (i_us_tick && !fired_r && !fire) begin
+      count_nxt = count_r + 1'b1;
+    end
+
+    fired_nxt = fired_r;
+    if (rearm) begin
       fired_nxt = 1'b0;
     end else if (fire) begin
       fired_nxt = 1'b1;
-    end else if (i_us_tick && !fired_r) begin
-      count_nxt = count_r + 1'b1;
     end
   end
 
@@ -76,8 +84,25 @@ module tnb_egr_stall
   ) |-> sva_wait_r + 1 > 32'(i_timeout_us) * US_CYCLES &&
       sva_wait_r + 1 <= (32'(i_timeout_us) + 1) * US_CYCLES);
 
+  // Raised since the last header taken or link reset
+  logic sva_raised_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rearm) begin
+      sva_raised_r <= 1'b0;
+    end else if (o_stall) begin
+      sva_raised_r <= 1'b1;
+    end
+  end
+
   a_stall_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> fired_r && !fire);
+
+  a_stall_once_per_rearm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> !sva_raised_r);
+
+  a_fired_held_until_rearm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fired_r && !rearm |=> fired_r);
 
   a_stall_needs_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> $past(

@@ -262,6 +262,7 @@ module tnb_top
   logic cont_event;
   logic [1:0] cont_fail;  // bit 0 side A
   logic [1:0] cont_fail_link;
+  logic [1:0] cont_fail_stall;
   logic cont_epoch;
   logic cont_contained;
   logic a_irq;
@@ -896,6 +897,7 @@ module tnb_top
       .i_event           (cont_event),
       .i_fail            (cont_fail[0]),
       .i_fail_link       (cont_fail_link[0]),
+      .i_fail_stall      (cont_fail_stall[0]),
       .i_stall_timeout_us(a_stall_timeout_us),
       .i_us_tick         (us_tick),
       .o_stall           (a_stall),
@@ -976,6 +978,7 @@ module tnb_top
       .i_event           (cont_event),
       .i_fail            (cont_fail[1]),
       .i_fail_link       (cont_fail_link[1]),
+      .i_fail_stall      (cont_fail_stall[1]),
       .i_stall_timeout_us(b_stall_timeout_us),
       .i_us_tick         (us_tick),
       .o_stall           (b_stall),
@@ -1011,6 +1014,7 @@ module tnb_top
       .o_event          (cont_event),
       .o_fail           (cont_fail),
       .o_fail_link      (cont_fail_link),
+      .o_fail_stall     (cont_fail_stall),
       .o_epoch          (cont_epoch),
       .o_contained      (cont_contained),
       .o_a_irq          (a_irq),
