@@ -415,7 +415,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - npt XY
      - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not been chosen by egr X gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out, and one whose answer the emission already took is recalled, see below), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
    * - egr Y
-     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, while the TLP on the port is finished. The discard is given only if the beat on the port is held or is not the last of its TLP, because only then can ``tnb_egr_tx`` take no header in that cycle. A discarded read piece or local completion gets a late ``np_started`` (with the tag kept from its grant) or ``cpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it in flight. The dropped writes behind the TLP on the port pop their payload beats only after it, because they share its payload FIFO. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
+     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, while the TLP on the port is finished. The discard is given only if the beat on the port is held or is not the last of its TLP, because only then can ``tnb_egr_tx`` take no header in that cycle. A discarded read piece or local completion gets a late ``np_started`` (with the tag kept from its grant) or ``cpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it in flight. The dropped writes behind the TLP on the port pop their payload beats only after it, because they share its payload FIFO. ``o_idle`` stays low from the stall until the last beat of the TLP on the port (or of the chosen one, if it moved onto the port in the event cycle) is taken or ``link_reset`` is seen, so the flush waits for that TLP. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
    * - cfg X
      - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. A later Initiate FLR write that arrives while the first waits, or in the cycle after its completion started, is covered by the first reset. Its completion is queued with a ``keep`` flag and the ID of the write, and it is never offered before the event of that reset. That event (``flr_event_r`` and not ``fail_link``) spares kept entries, so the drop walk stops at each one, which is offered once the function reset ends and then sent with its stored ID. Any other event drops them with the rest. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X. A local completion granted before an event (``cpl_chosen``) is still sent unless the side's link went down, so the drop keeps it in the count of completions in flight that the Initiate FLR wait is measured against.
    * - msg X

@@ -485,6 +485,7 @@ module tnb_egr
   logic [      1:0] open_r;
   logic [      1:0] open_nxt;
   logic             in_tlp_r;  // beats of a TLP taken on the port, not yet its last
+  logic             stall_hold_r;  // the TLP on the port at a stall has not ended
   logic             port_header;
   logic             chosen_valid;
   logic             chosen_dropped;
@@ -512,10 +513,11 @@ module tnb_egr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r      <= '0;
-      in_tlp_r    <= 1'b0;
-      read_owed_r <= 1'b0;
-      cpl_owed_r  <= 1'b0;
+      open_r       <= '0;
+      in_tlp_r     <= 1'b0;
+      stall_hold_r <= 1'b0;
+      read_owed_r  <= 1'b0;
+      cpl_owed_r   <= 1'b0;
     end else begin
       open_r      <= open_nxt;
       read_owed_r <= read_owed_nxt;
@@ -524,6 +526,11 @@ module tnb_egr
         in_tlp_r <= 1'b0;
       end else if (o_tx_tvalid && i_tx_tready) begin
         in_tlp_r <= !o_tx_tlast;
+      end
+      if (stall_fail) begin
+        stall_hold_r <= 1'b1;
+      end else if (link_cut || !o_tx_tvalid || (i_tx_tready && o_tx_tlast)) begin
+        stall_hold_r <= 1'b0;
       end
     end
   end
@@ -577,8 +584,11 @@ module tnb_egr
       .o_stall     (o_stall)
   );
 
+  // After a stall the TLP on the port, or the chosen one that took its place in the event cycle,
+  // holds the flush until its last beat is taken. The port is seen empty after the event cycle if
+  // there was none.
   assign o_idle = posted_empty && read_empty && forwarded_empty && posted_free && forwarded_free &&
-      !tx_window_busy;
+      !tx_window_busy && !stall_hold_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
