@@ -2,15 +2,16 @@
 module tnb_npt_wheel_tb
   import tnb_pkg::*;
 #(
-    parameter int HALF_PERIOD_NS = 1
+    parameter  int HALF_PERIOD_NS = 1,
+    localparam int TIMER_WHEELS   = 2
 ) (
-    output logic                          o_clk,
-    input  logic                          i_rst_n,
-    input  logic [TIMEOUT_US_W-1:0]       i_timeout_us,
-    input  logic [1:0]                    i_busy,
-    output logic                          o_active,
-    output logic [1:0][WHEEL_W-1:0]       o_slot,
-    output logic [1:0]                    o_advance
+    output logic                                 o_clk,
+    input  logic                                 i_rst_n,
+    input  logic [TIMEOUT_US_W-1:0]              i_timeout_us,
+    input  logic [TIMER_WHEELS-1:0]              i_busy,
+    output logic                                 o_active,
+    output logic [TIMER_WHEELS-1:0][WHEEL_W-1:0] o_slot,
+    output logic [TIMER_WHEELS-1:0]              o_advance
 );
 
   // CLOCK
