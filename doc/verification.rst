@@ -546,6 +546,35 @@ The egress stall event has no input at the ports. It comes between ``STALL_TIMEO
    * - ``test_cont_regs_across_link_down_and_reenumeration``
      - link down of each side in turn with both sides' ``CONT_CTRL``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT`` programmed, writes from the live host while contained and the live side armed. In its first reads after the link returns and after re-enumeration the failed side reads its per-side registers at reset values, and both sides read the record, ``CONT_HDR``, ``CONT_DROPPED`` and ``CONT_STATUS`` unchanged and alike. Writes to read-only bits change nothing, ``CPL_TIMEOUT`` is clamped to 1 to 50,000 and ignores a partial write, a write clears ``CONT_DROPPED``, bit 31 clears the record and ``CONT_HDR`` then reads 0, and an arm write after re-arm changes nothing. ``CONT_STATUS`` bit 1 is not checked, because the specification defines it only for the flush after an event
 
+Egress stall in the middle of a TLP (``test_cont_stall.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The other host sends a 256-byte write toward it and six 64-byte writes behind that, and the partner of the stalled side holds ``tready`` low once a chosen number of the first write's beats have been taken. Behind the stalled write wait two 512-byte reads of the live host, two reads of the stalled host with Relaxed Ordering whose far completions reach its egress, and a BAR0 read of the stalled host. The live side has MSI-X enabled with its ``EVENT_VECTOR`` entry programmed, so every event shows as one MSI-X write on its TX. The event is placed as in the stall test of ``test_cont_events.py``, and the scoreboard is told that the stalled port held a TLP through it, so no TLP from before the event may start there later. Every test then checks:
+
+- one MSI-X write on the live TX and ``CONT_CAUSE`` code 5 for the stalled side;
+- one CA for each read of the live host within 1,000 cycles of the event, and no answer to the stalled host's reads or its BAR0 read;
+- ``CONT_STATUS`` contained with the flush not finished four times over 1,200 cycles, and nothing completed on the stalled TX;
+- ``CONT_DROPPED`` exactly 6 when the flush has finished and against the writes the scoreboard saw go missing, none of the six writes on the stalled TX then or after re-arm, and traffic after re-arm against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_stall_mid_write_then_partner_resumes``
+     - TX B stops after the write's header, then TX A after two beats. Each time the partner resumes, the write completes, the flush finishes and both hosts re-arm.
+   * - ``test_stall_after_next_tlp_chosen_drops_it``
+     - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, after the egress has chosen the TLP to follow it. That TLP is dropped too, and the rest is as above (fails, see Known issues in the README).
+   * - ``test_stall_mid_write_then_link_down``
+     - TX B stops after the header and B's link goes down instead: the flush finishes with the write cut, the record keeps code 5, and the write is never delivered.
+   * - ``test_persistent_stall_raises_one_event``
+     - TX B stays stopped for eight ``STALL_TIMEOUT`` periods after host B, once its function reset has ended, enables BAR0 and writes ``STALL_TIMEOUT`` and ``SPAD0`` again, with its configuration completions waiting at B's egress. ``CONT_CAUSE`` is cleared after the event and polled every 100 cycles: it stays clear, side B is never seen in reset and no second MSI-X write comes. After the partner resumes, B's ``STALL_TIMEOUT`` and ``SPAD0`` still hold the values written, so no second function reset came (fails, see Known issues in the README).
+   * - ``test_stall_drops_chosen_piece_and_holds_its_tag``
+     - side B with Extended Tag Field Enable clear and side A's T of 20 us. A 512-byte read of host A follows the stalled write directly, with nothing else queued, so its piece is chosen when TX B stops on the write's last beat. The read gets one CA, and no piece leaves TX B. After re-arm, 32 reads of 64 bytes are held at the far completer: 31 distinct tags are used, and the 32nd piece must take the missing tag more than 2T after the earliest event cycle and at most 2(T + T/8) plus 64 cycles after the latest (fails, see Known issues in the README).
+   * - ``test_stall_condition_rearmed_by_link_down``
+     - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. When the partner resumes, only the completion on the port may leave TX B (fails, see Known issues in the README).
+
 Containment races (``test_cont_races.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

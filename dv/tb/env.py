@@ -167,11 +167,11 @@ class Env:
     def side(self, name):
         return self.a if name == "A" else self.b
 
-    def contain(self, codes, latest=None, uncertain=None):
+    def contain(self, codes, latest=None, uncertain=None, held=()):
         """The model and scoreboard take an event of the sides in codes, sampled at the next clock edge."""
         self.model.now = self.cycle
         self.model.containment_event(codes, uncertain=self.busy() if uncertain is None else uncertain)
-        self.scoreboard.contain(codes, self.cycle + 1, latest)
+        self.scoreboard.contain(codes, self.cycle + 1, latest, held)
 
     def fail(self, events):
         """Drive the reset inputs of one or both sides in this cycle: events maps a side to code 1, 2 or 3."""
@@ -213,9 +213,10 @@ class Env:
         self.model.now = self.cycle
         self.model.cont.set_in_reset(name, False)
 
-    def stall_event(self, side, latest):
-        """An egress stall of side was seen by latest; its function reset came unannounced."""
-        self.contain({side.name: EVENT_STALL}, latest)
+    def stall_event(self, side, latest, held=False):
+        """An egress stall of side was seen by latest; its function reset came unannounced. With held, a TLP
+        stayed on the side's TX port in the middle of its beats, so no TLP from before the event follows it."""
+        self.contain({side.name: EVENT_STALL}, latest, held=(side.name,) if held else ())
 
     async def rearm(self, limit=4_000, order=("A", "B")):
         """Both hosts arm, and the bridge re-arms once its flush has finished; returns the cycles waited."""

@@ -491,6 +491,11 @@ class Containment:
             self.in_reset[name] = value
             self.reset_edge = self.model.now
 
+    def unannounced_reset(self):
+        """A function reset that no input shows (an egress stall) may have ended up to now, so the in-reset
+        bits are left open for RESET_SETTLE cycles from here."""
+        self.reset_edge = self.model.now
+
     @property
     def rearm_pending(self):
         return self.contained and all(self.armed.values())
@@ -515,13 +520,13 @@ class Containment:
             for name in ("A", "B"):
                 value |= STATUS_ARMED[name] if self.armed[name] else 0
                 value |= STATUS_IN_RESET[name] if self.in_reset[name] else 0
-            if self.model.now - self.reset_edge < RESET_SETTLE:
+            if self.model.now - self.reset_edge < RESET_SETTLE or self.pending:
                 care &= ~(STATUS_IN_RESET["A"] | STATUS_IN_RESET["B"])
             if self.rearm_pending or self.pending:
                 care &= ~(STATUS_CONTAINED | STATUS_ARMED["A"] | STATUS_ARMED["B"])
             return value, care
         if offset == REG_CONT_CAUSE:
-            if self.pending and not self.cause:
+            if self.pending:
                 return 0, 0
             if not self.cause:
                 return 0, MASK32 & ~CONT_HAS_HEADER if self.contained else MASK32

@@ -391,12 +391,15 @@ class Scoreboard:
     def may_start(self, name, cycle, settle_by):
         return cycle <= settle_by or self.first_after[name].get(settle_by) == cycle
 
-    def contain(self, codes, cycle, latest=None):
-        """An event of the sides in codes: what was in flight may now go either way, within the rules."""
+    def contain(self, codes, cycle, latest=None, held=()):
+        """An event of the sides in codes: what was in flight may now go either way, within the rules.
+
+        held names the TX sides whose port held a stalled TLP through the event, where an egress stall
+        drops the TLP chosen to follow it."""
         settle_by = (cycle if latest is None else latest) + EVENT_LATENCY
         self.events.append((cycle, settle_by, dict(codes)))
         for name in ("A", "B"):
-            cut = codes.get(name) in (1, 2)
+            cut = codes.get(name) in (1, 2) or name in held
             self.first_after[name].setdefault(settle_by, -1 if cut else None)
         for name in ("A", "B"):
             for tlp in self.posted[name]:

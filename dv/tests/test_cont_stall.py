@@ -1,0 +1,525 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tb.env import LAYOUTS
+from tb.host import RequestAborted
+from tb.model import (
+    CFG_BAR0, CFG_COMMAND, COMMAND_MASTER, COMMAND_MEMORY, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID,
+    EVENT_LINK_DOWN, EVENT_STALL, MASK32, MEMORY_WRITES, REG_CONT_CAUSE, REG_CONT_DROPPED, REG_CONT_STATUS,
+    REG_STALL_TIMEOUT, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
+)
+from tb.memory import Answer
+from tb.msg_model import EVENT_VECTOR_RESET, REG_SPAD
+from tb.scoreboard import PIECE_READS
+from test_cont import (
+    BOUND, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_record, place_offset, reenumerate,
+    register_read, segment_base, start, with_context,
+)
+from test_cont_events import poll_contained
+from test_msg import Vectors, msix_control
+
+CYCLES_PER_US = 575
+STALL_US = 4
+BEHIND = 6  # writes queued behind the stalled one
+PLACE = (0, 2)
+BASE_OFFSET = 0x8_0000  # above the 64 pages that Traffic writes, so these writes are told apart on TX
+STALLED_BYTES = 256
+STALLED_BEATS = 5  # header and four payload beats
+MARKER = 0x5A17_0C3D
+SHORT_TAGS = 32  # far side with Extended Tag Field Enable clear
+TAG_SLACK = 64  # from a tag's release to the header of the piece that waits for it
+INTERRUPT_LIMIT = 4_000
+
+
+# STALL IN THE MIDDLE OF A WRITE
+class MidWriteStall:
+    """The near host sends a 256-byte write toward the stalled side and 64-byte writes behind it, and the stalled
+    side's partner stops taking TX beats once a given number of the first write's beats are taken, so that write
+    sits on the port with the rest queued behind it. With mixed traffic, reads of both hosts, the stalled host's
+    BAR0 read and far completions toward the stalled side wait there too. With read_first, a read of the near
+    host follows the first write directly."""
+
+    def __init__(self, env, stalled, beats_taken, behind=BEHIND, mixed=True, read_first=False):
+        self.env = env
+        self.far = stalled
+        self.near = stalled.peer
+        self.beats_taken = beats_taken
+        self.count = behind
+        self.mixed = mixed
+        self.read_first = read_first
+        self.header_cycle = None
+        self.earliest = self.latest = None
+        self.first = None
+        self.behind = []
+        self.live_reads = []
+        self.failed_reads = []
+        self.register_reads = []
+        self.events_view = None
+        self.events_mark = None
+
+    def offset(self, number):
+        return place_offset(PLACE, BASE_OFFSET + 0x1000 * number)
+
+    def translated(self, number):
+        """Far address of write number (0 is the stalled one) on the stalled TX."""
+        return segment_base(self.near, *PLACE) + BASE_OFFSET + 0x1000 * number
+
+    async def arm_event_vector(self):
+        """MSI-X on the live side with EVENT_VECTOR at its reset value, to count its interrupts."""
+        self.events_view = Vectors(self.near)
+        await self.events_view.program(EVENT_VECTOR_RESET)
+        await msix_control(self.near)
+
+    async def begin(self):
+        env = self.env
+        far = self.far
+        await far.host.bar0_write(REG_STALL_TIMEOUT, [STALL_US])
+        far.ctrl.tx_pause(0)
+        await env.quiesce()
+        self.events_mark = self.events_view.mark()
+        far.ctrl.silent_resets = True
+        stopper = cocotb.start_soon(self.stop_after(self.beats_taken))
+        rng = env.rng
+        host = self.near.host
+        self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(STALLED_BYTES)))
+        if self.read_first:
+            self.live_reads.append(host.window_read(1, place_offset((1, 1), 0x6_0000), 512))
+        for number in range(1, self.count + 1):
+            self.behind.append(host.window_write(0, self.offset(number), bytes(rng.getrandbits(8) for _ in range(64))))
+        await stopper
+        env.model.cont.pending = True
+        if self.mixed:
+            self.queue_behind()
+        await env.cycles(1)
+        assert far.ctrl.tx_beats, f"TX {far.name} shows no TLP in flight after it stopped"
+        self.header_cycle = far.ctrl.tx_start
+        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind), 2_000,
+                           f"the writes behind taken on RX {self.near.name}")
+
+    def queue_behind(self):
+        """Reads of the near host, reads of the stalled host with Relaxed Ordering (so their completions do not
+        wait behind the writes) and a BAR0 read of the stalled host, all waiting for the stalled TX."""
+        for number in range(2):
+            self.live_reads.append(self.near.host.window_read(1, place_offset((1, 1), 0x4_0000 + 0x1000 * number), 512))
+            self.failed_reads.append(self.far.host.window_read(0, place_offset((0, 3), 0x4_0000 + 0x1000 * number),
+                                                               256, ro=True))
+        self.register_reads.append(cocotb.start_soon(register_read(self.far.host)))
+
+    async def stop_after(self, count):
+        """Count the first TLP's beats on the stalled TX at each edge and hold tready low once count are taken."""
+        ctrl = self.far.ctrl
+        bus = ctrl.tx_bus
+        edge = RisingEdge(self.env.dut.i_clk)
+        taken = 0
+        for _ in range(4_000):
+            await edge
+            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1":
+                taken += 1
+                assert bus.tlast.value.binstr != "1", f"the first write ended before TX {self.far.name} was stopped"
+                if taken == count:
+                    ctrl.sink.pause = True
+                    bus.tready.value = 0
+                    return
+        raise AssertionError(f"TX {self.far.name} took {taken} beats of the first write in 4,000 cycles")
+
+    async def check_answers(self, latest, what):
+        """The near host's reads get one Completer Abort each within the bound, and the stalled host's reads and
+        its BAR0 read get nothing."""
+        env = self.env
+        await env.wait_for(lambda: all(handle.finished for handle in self.live_reads), 2 * BOUND,
+                           f"{what}: answers to the live side's reads")
+        kinds = [answer_kind(handle) for handle in self.live_reads]
+        assert kinds == ["CA"] * len(kinds), f"{what}: the live side's reads answered {kinds}, expected one CA each"
+        slow = [max(c.offered for c in handle.completions) for handle in self.live_reads
+                if max(c.offered for c in handle.completions) > latest + BOUND]
+        assert not slow, f"{what}: the live side's read answered in cycle {slow[0]}, after {latest} + {BOUND}"
+        answered = [handle for handle in self.failed_reads if handle.completions]
+        assert not answered, f"{what}: {len(answered)} read(s) of the stalled side answered"
+        outcomes = [await task for task in self.register_reads]
+        assert outcomes == ["aborted"] * len(outcomes), f"{what}: BAR0 read of the stalled side {outcomes}"
+
+    async def wait_event(self):
+        """The stall event comes more than STALL_TIMEOUT and at most 1 us more after the header on the stalled TX.
+
+        The event cycle is not visible at the ports, so the model takes it at the earliest cycle and the polls
+        of the live side show where it fell."""
+        env = self.env
+        name = self.far.name
+        earliest = self.header_cycle + STALL_US * CYCLES_PER_US
+        latest = earliest + CYCLES_PER_US
+        self.earliest, self.latest = earliest, latest
+        assert env.cycle < earliest - 200, f"TX {name} stopped in cycle {self.header_cycle}, too late to place the event"
+        seen = []
+        poller = cocotb.start_soon(poll_contained(env, self.near, latest + 400, seen))
+        await env.cycles(earliest - env.cycle)
+        env.stall_event(self.far, latest, held=True)
+        env.model.cont.pending = True
+        await env.cycles(latest - env.cycle + 1)
+        env.model.now = env.cycle
+        env.model.cont.pending = False
+        env.model.cont.unannounced_reset()
+        await poller
+        early = [answered for _, answered, contained in seen if contained and answered < earliest]
+        missed = [issued for issued, _, contained in seen if not contained and issued > latest]
+        assert any(contained for _, _, contained in seen), f"no containment while TX {name} was stalled"
+        assert not early, f"stall event seen by cycle {early[0]}, before STALL_TIMEOUT ran from cycle {self.header_cycle}"
+        assert not missed, f"no stall event yet for a read sent in cycle {missed[0]}, latest {latest}"
+        return latest
+
+    async def status(self):
+        return (await bar0(self.near, REG_CONT_STATUS))[0]
+
+    async def flush_held(self, what, reads=4, spacing=300):
+        """CONT_STATUS from the live side, contained with the flush not finished, several times."""
+        for _ in range(reads):
+            status = await self.status()
+            assert status & STATUS_CONTAINED, f"{what}: CONT_STATUS {status:#x}, not contained"
+            assert not status & STATUS_FLUSHED, \
+                f"{what}: CONT_STATUS {status:#x}, flush finished while the stalled write sits on TX {self.far.name}"
+            await self.env.cycles(spacing)
+
+    async def wait_flushed(self, what, limit=2_000):
+        """Poll CONT_STATUS from the live side until the flush has finished; returns the cycles waited and
+        CONT_DROPPED read right after."""
+        env = self.env
+        start_cycle = env.cycle
+        while env.cycle - start_cycle < limit:
+            status = await self.status()
+            if status & STATUS_FLUSHED:
+                assert status & STATUS_CONTAINED, f"{what}: CONT_STATUS {status:#x}, re-armed before the arm writes"
+                dropped = (await bar0(self.near, REG_CONT_DROPPED))[0]
+                return env.cycle - start_cycle, dropped
+            await env.cycles(20)
+        raise AssertionError(f"{what}: flush not finished {limit} cycles later{env.first_errors()}")
+
+    def resume(self):
+        self.far.ctrl.sink.pause = False
+
+    def event_interrupts(self):
+        return self.events_view.seen(self.events_mark)
+
+    async def expect_one_interrupt(self, what):
+        await self.env.wait_for(self.event_interrupts, INTERRUPT_LIMIT, f"{what}: MSI-X on the live side's EVENT_VECTOR")
+        self.check_interrupts(what)
+
+    def check_interrupts(self, what):
+        seen = self.event_interrupts()
+        assert seen == [EVENT_VECTOR_RESET], \
+            f"{what}: MSI-X writes {seen} on TX {self.near.name}, expected one on vector {EVENT_VECTOR_RESET}"
+
+    def delivered(self, since):
+        """Numbers of this stall's writes seen on the stalled TX since the TX log position since."""
+        numbers = []
+        for _, tlp in self.far.ctrl.tx_log[since:]:
+            if tlp is None or (tlp.fmt, tlp.type) not in MEMORY_WRITES:
+                continue
+            for number in range(self.count + 1):
+                if tlp.address == self.translated(number):
+                    numbers.append(number)
+        return numbers
+
+    async def stalled(self, what):
+        """The stall event and what must hold while the stalled TX stays stopped; returns the latest event cycle."""
+        env = self.env
+        mark = len(self.far.ctrl.tx_log)
+        latest = await self.wait_event()
+        await check_record(self.near, EVENT_STALL, self.far.name, what)
+        await self.expect_one_interrupt(what)
+        await self.check_answers(latest, what)
+        await self.flush_held(what)
+        done = self.far.ctrl.tx_log[mark:]
+        assert not done, f"{what}: {len(done)} TLP(s) completed on TX {self.far.name} while its partner took nothing"
+        return latest
+
+    async def resume_and_rearm(self, what, mark, traffic=True):
+        env = self.env
+        name = self.far.name
+        self.resume()
+        await env.wait_for(lambda: 0 in self.delivered(mark), 2_000, f"{what}: the stalled write completed on TX {name}")
+        waited, dropped = await self.wait_flushed(what)
+        env.log.info("%s: flush finished %d cycles after the partner resumed", what, waited)
+        assert dropped == self.count, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {self.count}"
+        late = [number for number in self.delivered(mark) if number]
+        assert not late, f"{what}: write(s) {late} behind the stalled one sent after the event"
+        await reenumerate(env, self.far)
+        self.check_interrupts(what)
+        await check_record(self.near, EVENT_STALL, name, what)
+        await self.finish(what, traffic)
+
+    async def finish(self, what, traffic=True):
+        """CONT_DROPPED against the model and the count of writes behind the stalled one, then re-arm and traffic."""
+        env = self.env
+        value = await check_dropped(env, self.near, what)
+        assert value == self.count, \
+            f"{what}: CONT_DROPPED {value}, expected {self.count} writes dropped behind the stalled one"
+        self.far.ctrl.silent_resets = False
+        self.far.ctrl.tx_pause(0.3)
+        await clear_record(env)
+        mark = len(self.far.ctrl.tx_log)
+        await env.rearm()
+        if traffic:
+            await after_rearm_traffic(env, writes=20, reads=6)
+        late = self.delivered(mark)
+        assert not late, f"{what}: write(s) {late} from before the event delivered after re-arm"
+
+
+async def stall_round(env, stalled, beats_taken, what):
+    """One stall of the given side, ended by its partner taking beats again, then re-arm and traffic."""
+    stall = MidWriteStall(env, stalled, beats_taken)
+    await stall.arm_event_vector()
+    mark = len(stalled.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    await stall.resume_and_rearm(what, mark)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_mid_write_then_partner_resumes(dut):
+    """TX B stops after the header of a 256-byte write from A, and TX A after two beats of a write from B, each
+    with six writes, reads of both hosts, a BAR0 read of the stalled host and far completions behind it: one
+    stall event in its window, the live side's reads answered with CA, the flush held by the write on the port
+    until the partner takes beats again, then the write completes, the flush finishes with the six writes
+    counted, and both hosts re-arm."""
+    env = await start(dut, "stall_resume_obsidian", watchdog=600_000)
+    for stalled, beats in ((env.b, 1), (env.a, 2)):
+        await stall_round(env, stalled, beats, f"TX {stalled.name} stopped after {beats} beat(s), partner resumes")
+
+
+@cocotb.test()
+@with_context
+async def test_stall_after_next_tlp_chosen_drops_it(dut):
+    """TX B stops with the last beat of the write on its port and TX A with the second-to-last, after the egress
+    has chosen the TLP to follow it: that TLP is dropped with the rest, so exactly the six writes behind are
+    counted, and the stalled write completes when the partner resumes."""
+    env = await start(dut, "stall_chosen_onyx", watchdog=600_000)
+    for stalled, beats in ((env.b, STALLED_BEATS - 1), (env.a, STALLED_BEATS - 2)):
+        await stall_round(env, stalled, beats, f"TX {stalled.name} stopped after {beats} beats, partner resumes")
+
+
+@cocotb.test()
+@with_context
+async def test_stall_mid_write_then_link_down(dut):
+    """The same stall of TX B, ended by B's link going down instead: the write on the port is cut, the flush
+    finishes with the six writes counted, the record keeps the stall, and nothing from before the event reaches
+    B after re-arm."""
+    what = "TX B stopped after the header, link down"
+    env = await start(dut, "stall_link_down_basalt", watchdog=600_000)
+    stall = MidWriteStall(env, env.b, 1)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await env.cycles(50)
+    waited, dropped = await stall.wait_flushed(what)
+    env.log.info("%s: flush finished %d cycles after the link went down", what, waited)
+    assert dropped == BEHIND, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {BEHIND}"
+    stall.resume()
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await check_record(env.a, EVENT_STALL, "B", what)
+    delivered = stall.delivered(mark)
+    assert not delivered, f"{what}: write(s) {delivered} of the stall completed on TX B"
+    await stall.finish(what)
+    delivered = stall.delivered(mark)
+    assert not delivered, f"{what}: write(s) {delivered} of the stall delivered to B"
+
+
+async def completion_or_abort(request):
+    """The completion of a request, or None if an event dropped it."""
+    try:
+        return await request
+    except RequestAborted:
+        return None
+
+
+async def reprogram_while_stalled(env, side):
+    """The stalled host enables BAR0 again and writes STALL_TIMEOUT and a scratchpad while its TX takes nothing,
+    so the configuration completions wait at its egress."""
+    host = side.host
+    base = LAYOUTS[side.name].bar0
+    requests = []
+    for register, value in ((CFG_BAR0, base & MASK32), (CFG_BAR0 + 4, base >> 32),
+                            (CFG_COMMAND, COMMAND_MEMORY | COMMAND_MASTER)):
+        requests.append(cocotb.start_soon(completion_or_abort(host.cfg_write(register, value))))
+        await env.cycles(2)
+    await env.wait_for(side.ctrl.rx_idle, 2_000, f"configuration writes taken on RX {side.name}")
+    await host.bar0_write(REG_STALL_TIMEOUT, [STALL_US])
+    await host.bar0_write(REG_SPAD, [MARKER])
+    return requests
+
+
+@cocotb.test()
+@with_context
+async def test_persistent_stall_raises_one_event(dut):
+    """TX B stays stopped inside a write for eight STALL_TIMEOUT periods after the event, and host B writes
+    STALL_TIMEOUT again once the function reset has ended, with its configuration completions waiting at the
+    egress: one event, one function reset and one MSI-X on side A, and B's registers keep the values written
+    after the reset."""
+    what = "persistent stall of TX B"
+    env = await start(dut, "stall_persistent_jet", watchdog=600_000)
+    stall = MidWriteStall(env, env.b, 1)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    latest = await stall.stalled(what)
+    await env.a.host.bar0_write(REG_CONT_CAUSE, [CONT_VALID])
+
+    requests = await reprogram_while_stalled(env, env.b)
+    written = env.cycle
+    periods = 8
+    until = written + periods * STALL_US * CYCLES_PER_US
+    polls = 0
+    while env.cycle < until:
+        status = await stall.status()
+        cause = (await bar0(env.a, REG_CONT_CAUSE))[0]
+        polls += 1
+        assert not status & STATUS_IN_RESET["B"], f"{what}: CONT_STATUS {status:#x} in cycle {env.cycle}, side B in reset again"
+        assert status & STATUS_CONTAINED and not status & STATUS_FLUSHED, \
+            f"{what}: CONT_STATUS {status:#x} in cycle {env.cycle} while TX B is stopped"
+        assert cause == 0, f"{what}: CONT_CAUSE {cause:#x} in cycle {env.cycle}, a second event was recorded"
+        await env.cycles(100)
+    stall.check_interrupts(f"{what}, {periods} periods later")
+    assert not any(task.done() for task in requests), f"{what}: a configuration completion left the stopped TX B"
+    env.log.info("%s: %d polls over %d cycles after STALL_TIMEOUT was written again, event by cycle %d",
+                 what, polls, env.cycle - written, latest)
+
+    stall.resume()
+    await env.wait_for(lambda: all(task.done() for task in requests), 4_000, f"{what}: configuration completions")
+    _, dropped = await stall.wait_flushed(what)
+    assert dropped == BEHIND, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {BEHIND}"
+    timeout = (await bar0(env.b, REG_STALL_TIMEOUT))[0]
+    marker = (await bar0(env.b, REG_SPAD))[0]
+    assert (timeout, marker) == (STALL_US, MARKER), \
+        f"{what}: STALL_TIMEOUT {timeout}, SPAD0 {marker:#x} after the stall: side B was reset again"
+    late = [number for number in stall.delivered(mark) if number]
+    assert not late, f"{what}: write(s) {late} behind the stalled one sent after the event"
+    stall.check_interrupts(f"{what}, after the partner resumed")
+    cause = (await bar0(env.a, REG_CONT_CAUSE))[0]
+    assert cause == 0, f"{what}: CONT_CAUSE {cause:#x} after the partner resumed"
+    await reenumerate(env, env.b)
+    await stall.finish(what)
+
+
+async def poll_cause(env, side, until, seen):
+    """BAR0 reads of CONT_CAUSE until cycle until, each kept as (issued, answered, value)."""
+    while env.cycle < until:
+        issued = env.cycle
+        cause = (await bar0(side, REG_CONT_CAUSE))[0]
+        seen.append((issued, env.cycle, cause))
+        await env.cycles(40)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_condition_rearmed_by_link_down(dut):
+    """TX B stops inside a write and its partner keeps tready low through a link down and up of side B. Once host
+    B has enabled BAR0 and written STALL_TIMEOUT again, with its configuration completions waiting at the egress,
+    a second stall event is recorded within STALL_TIMEOUT plus 1 us, because the link down re-armed the stall
+    condition. After the partner resumes the bridge re-arms with the six writes counted."""
+    what = "TX B stopped through a link down"
+    env = await start(dut, "stall_rearm_link_agate", watchdog=600_000)
+    stall = MidWriteStall(env, env.b, 1)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await env.cycles(100)
+    await env.a.host.bar0_write(REG_CONT_CAUSE, [CONT_VALID])
+    env.recover(env.b)
+    await env.cycles(100)
+
+    env.model.cont.pending = True
+    requests = await reprogram_while_stalled(env, env.b)
+    # STALL_TIMEOUT is 0 until its write, and the completions may have waited since before it, so the event
+    # may come at once
+    earliest = env.cycle
+    latest = earliest + (STALL_US + 1) * CYCLES_PER_US + 64
+    seen = []
+    poller = cocotb.start_soon(poll_cause(env, env.a, latest + 400, seen))
+    env.stall_event(env.b, latest)
+    env.model.cont.pending = True
+    await env.cycles(latest - env.cycle + 1)
+    env.model.now = env.cycle
+    env.model.cont.pending = False
+    env.model.cont.unannounced_reset()
+    await poller
+    want = CONT_VALID | EVENT_STALL | CONT_FAILED_B
+    recorded = [(issued, answered) for issued, answered, cause in seen if cause & ~CONT_HAS_HEADER == want]
+    other = [cause for _, _, cause in seen if cause and cause & ~CONT_HAS_HEADER != want]
+    missed = [issued for issued, _, cause in seen if not cause and issued > latest]
+    assert recorded, f"{what}: no second stall event recorded by cycle {latest + 400}"
+    assert not other, f"{what}: CONT_CAUSE {other[0]:#x} after the link came back"
+    assert not missed, f"{what}: no second stall event yet for a read sent in cycle {missed[0]}, latest {latest}"
+    await env.wait_for(lambda: len(stall.event_interrupts()) >= 3, INTERRUPT_LIMIT, f"{what}: third MSI-X on TX A")
+    seen = stall.event_interrupts()
+    assert seen == [EVENT_VECTOR_RESET] * 3, f"{what}: MSI-X writes {seen} on TX A for the stall, the link down and the second stall"
+
+    stall.resume()
+    await env.wait_for(lambda: all(task.done() for task in requests), 4_000, f"{what}: configuration requests settled")
+    _, dropped = await stall.wait_flushed(what)
+    assert dropped == BEHIND, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {BEHIND}"
+    delivered = stall.delivered(mark)
+    assert not delivered, f"{what}: write(s) {delivered} of the stall completed on TX B"
+    await reenumerate(env, env.b)
+    await check_record(env.a, EVENT_STALL, "B", what)
+    await stall.finish(what)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_drops_chosen_piece_and_holds_its_tag(dut):
+    """A's 512-byte read follows the stalled write directly, so its piece is the TLP chosen to follow it when TX B
+    stops on the write's last beat. The piece never leaves, the read gets one CA, and its tag stays held for its
+    timeout counted from the event and its quarantine: with side B's Extended Tag Field Enable clear, 32 held
+    reads after re-arm get 31 tags until then, and the 32nd piece leaves with the missing tag after more than
+    2T and by 2(T + T/8) from the event."""
+    what = "piece chosen behind the stalled write"
+    microseconds = 20
+    period = microseconds * CYCLES_PER_US
+    env = await start(dut, "stall_chosen_piece_zircon", watchdog=400_000, ext_tag=(True, False))
+    await env.set_read_timeout(env.a, microseconds)
+    stall = MidWriteStall(env, env.b, STALLED_BEATS - 1, behind=0, mixed=False, read_first=True)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    await stall.resume_and_rearm(what, mark, traffic=False)
+    pieces = [tlp for _, tlp in env.b.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in PIECE_READS]
+    assert not pieces, f"{what}: {len(pieces)} read piece(s) on TX B before the probe, the first {pieces[0].summary()}"
+
+    # The probe pieces are held at the far completer until the latest cycle the tag may return, and are
+    # released before their own timeout
+    free_low = stall.earliest + 2 * period
+    free_high = stall.latest + 2 * (period * 9 // 8) + TAG_SLACK
+    probe = free_high - period + 500
+    assert env.cycle < probe and probe < free_low, f"{what}: re-armed in cycle {env.cycle}, too late for the probe"
+    await env.cycles(probe - env.cycle)
+    far = env.b.mem
+    far.answer = Answer(hold_after=0)
+    first = len(far.requests)
+    handles = [env.a.host.window_read(1, place_offset((1, 1), 0x1_0000 + 0x1000 * number), 64)
+               for number in range(SHORT_TAGS)]
+    await env.wait_for(lambda: len(far.requests) - first >= SHORT_TAGS - 1, 2_000, f"{what}: 31 probe pieces")
+    await env.wait_for(lambda: len(far.requests) - first >= SHORT_TAGS, free_high + 200 - env.cycle,
+                       f"{what}: the 32nd probe piece")
+    held = far.requests[first:]
+    last = held[-1]
+    tags = [request.tag for request in held[:-1]]
+    assert len(set(tags)) == SHORT_TAGS - 1 and last.tag not in tags, \
+        f"{what}: probe tags {tags} and then {last.tag}"
+    assert free_low < last.cycle <= free_high, \
+        f"{what}: tag {last.tag} taken again in cycle {last.cycle}, the event from {stall.earliest} to " \
+        f"{stall.latest} gives {free_low + 1} to {free_high}"
+    env.log.info("%s: tag %d taken again %d cycles after the latest event cycle", what, last.tag,
+                 last.cycle - stall.latest)
+    far.answer = Answer()
+    for request in held:
+        far.release(request)
+    await env.wait_for(lambda: all(handle.finished for handle in handles), 4_000, f"{what}: probe answers")
+    kinds = {answer_kind(handle) for handle in handles}
+    assert kinds == {"data"}, f"{what}: probe reads answered {kinds}"
+    await after_rearm_traffic(env, writes=20, reads=6)

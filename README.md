@@ -93,7 +93,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 
 - `make pnr` has never been run, so there are no layout, hold or fast-corner figures, and the gate-level check of the netlist from X has not been done.
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
-- Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Only a change between two values is tested.
+- Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). At the top level only a change between two values is tested, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
@@ -101,6 +101,10 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The forwarded-completion valid toward the egress now passes through the emission's 8-entry header FIFO read, a 128-way lookup of the read's answer generation and a compare in one cycle. This path has not been through synthesis timing.
 - The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_link_down_at_completion_grant` fails. With the far link dropped three cycles before the cycle in which a read's answer starts on an idle TX, the answer carries real data and starts one cycle after the event's boundary, with no TLP on the port at the boundary that it could have been chosen to follow. Containment (Events) gives such a read one synthesized response. The test reads "chosen to follow the TLP on the port" as needing a TLP on the port, so an answer chosen ahead of an empty port counts as built after the event.
+- `test_cont_stall.test_stall_after_next_tlp_chosen_drops_it` fails. With TX B stopped on the last beat of a write, the write the egress had already chosen to follow it is sent once the partner resumes, and `CONT_DROPPED` counts 5 of the 6 writes behind. Containment (Events) drops the chosen TLP at an egress stall.
+- `test_cont_stall.test_stall_drops_chosen_piece_and_holds_its_tag` fails for the same rule. The read piece chosen to follow the stalled write leaves TX B once the partner resumes, so the hold of its tag after re-arm is not reached.
+- `test_cont_stall.test_stall_condition_rearmed_by_link_down` fails for the same rule. The second stall event, after a link down and up of side B with the partner still stopped, is recorded as specified, but when the partner resumes, the configuration completion the egress had chosen to follow the one on the port is sent too.
+- `test_cont_stall.test_persistent_stall_raises_one_event` fails. With TX B still stopped after the stall's function reset and `STALL_TIMEOUT` written again by host B, a second stall event comes, with the record written again, side B in reset and a second MSI-X write on TX A. The stall condition should re-arm only after TX B takes a header again or its link goes down.
 - `test_wheel.test_window_1_and_7_us_from_every_cycle_of_a_slot` fails. A piece issued in the first cycle of some slots expires 647 cycles after its issue at T = 1 us, where T + T/8 is 646.875 cycles, and 4,529 cycles after it at T = 7 us, where T + T/8 is 4,528.125. The prescaler makes 575 cycles from eighth-microsecond ticks of 71 and 72 cycles, so when T is not a multiple of 8 the nine wheel steps of a piece can pass the bound by a fraction of a cycle. At T = 8 and 50,000 us every piece lands inside the window.
 - `test_cont_corners.test_config_read_around_initiate_flr_completion` fails. A configuration read taken behind an Initiate Function Level Reset write from ten to seven cycles before that write's completion starts is answered in the next cycle, before the reset, and one taken from six cycles before to one after gets no completion. Containment (Events) completes every configuration request behind the write once, after the reset has ended, with the Completer ID from before it. The BAR0 write sweep over the same window passes.
 - `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
