@@ -565,15 +565,15 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
    * - ``test_stall_mid_write_then_partner_resumes``
      - TX B stops after the write's header, then TX A after two beats. Each time the partner resumes, the write completes, the flush finishes and both hosts re-arm.
    * - ``test_stall_after_next_tlp_chosen_drops_it``
-     - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, after the egress has chosen the TLP to follow it. That TLP is dropped too, and the rest is as above (fails, see Known issues in the README).
+     - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, after the egress has chosen the TLP to follow it. That TLP is dropped too, and the rest is as above.
    * - ``test_stall_mid_write_then_link_down``
      - TX B stops after the header and B's link goes down instead: the flush finishes with the write cut, the record keeps code 5, and the write is never delivered.
    * - ``test_persistent_stall_raises_one_event``
-     - TX B stays stopped for eight ``STALL_TIMEOUT`` periods after host B, once its function reset has ended, enables BAR0 and writes ``STALL_TIMEOUT`` and ``SPAD0`` again, with its configuration completions waiting at B's egress. ``CONT_CAUSE`` is cleared after the event and polled every 100 cycles: it stays clear, side B is never seen in reset and no second MSI-X write comes. After the partner resumes, B's ``STALL_TIMEOUT`` and ``SPAD0`` still hold the values written, so no second function reset came (fails, see Known issues in the README).
+     - TX B stays stopped for eight ``STALL_TIMEOUT`` periods after host B, once its function reset has ended, enables BAR0 and writes ``STALL_TIMEOUT`` and ``SPAD0`` again, with its configuration completions waiting at B's egress. ``CONT_CAUSE`` is cleared after the event and polled every 100 cycles: it stays clear, side B is never seen in reset and no second MSI-X write comes. After the partner resumes, B's ``STALL_TIMEOUT`` and ``SPAD0`` still hold the values written, so no second function reset came.
    * - ``test_stall_drops_chosen_piece_and_holds_its_tag``
-     - side B with Extended Tag Field Enable clear and side A's T of 20 us. A 512-byte read of host A follows the stalled write directly, with nothing else queued, so its piece is chosen when TX B stops on the write's last beat. The read gets one CA, and no piece leaves TX B. After re-arm, 32 reads of 64 bytes are held at the far completer: 31 distinct tags are used, and the 32nd piece must take the missing tag more than 2T after the earliest event cycle and at most 2(T + T/8) plus 64 cycles after the latest (fails, see Known issues in the README).
+     - side B with Extended Tag Field Enable clear and side A's T of 20 us. A 512-byte read of host A follows the stalled write directly, with nothing else queued, so its piece is chosen when TX B stops on the write's last beat. The read gets one CA, and no piece leaves TX B. After re-arm, 32 reads of 64 bytes are held at the far completer: 31 distinct tags are used, and the 32nd piece must take the missing tag more than 2T after the earliest event cycle and at most 2(T + T/8) plus 64 cycles after the latest.
    * - ``test_stall_condition_rearmed_by_link_down``
-     - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. When the partner resumes, only the completion on the port may leave TX B (fails, see Known issues in the README).
+     - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. When the partner resumes, only the completion on the port may leave TX B.
 
 Containment races (``test_cont_races.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
