@@ -19,7 +19,7 @@ First review
      - An 8-slot timer wheel with a 3-bit stamp lets a tag issued late in a slot expire on the next advance, up to T/8 early, and cannot make T/8 slots from 1 us ticks for T below 8 us. Real completions are replaced by synthesized ones.
      - data corruption
      - 16 slots, a tag stamped current + 9, a 1/8 us prescaler and a wheel step every T ticks, so a timeout lands in (T, T + T/8].
-     - test_read_timeout.test_timeout_window_1_7_and_10_us_both_modes, test_read_timeout.test_timeout_window_50000_us_both_modes (skipped in make test, no recorded result), test_npt.test_quarantine_ends_within_window, test_wheel.test_window_50000_us_early_and_late_in_a_slot, test_wheel.test_window_1_and_7_us_from_every_cycle_of_a_slot (failing)
+     - test_read_timeout.test_timeout_window_1_7_and_10_us_both_modes, test_read_timeout.test_timeout_window_50000_us_both_modes (skipped in make test, no recorded result), test_npt.test_quarantine_ends_within_window, test_wheel.test_window_50000_us_early_and_late_in_a_slot, test_wheel.test_window_1_and_7_us_from_every_cycle_of_a_slot
    * - 2
      - Eligibility compared with a count of started writes. A write dropped by a flush or a translation miss never starts, so a read or completion stamped behind it waits forever.
      - hang

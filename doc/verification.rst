@@ -338,7 +338,7 @@ Timer wheel unit testbench (``test_wheel.py``)
    * - test
      - checks
    * - ``test_window_1_and_7_us_from_every_cycle_of_a_slot``
-     - a piece issued in every cycle of eight slots at T = 1 us and at T = 7 us, which meet every phase of the prescaler, and in the first cycle after T is loaded (fails, see Known issues in the README)
+     - a piece issued in every cycle of eight slots at T = 1 us and at T = 7 us, which meet every phase of the prescaler, and in the first cycle after T is loaded, against the window rounded up to a whole cycle
    * - ``test_window_8_us_from_every_cycle_of_a_slot``
      - a piece issued in every cycle of two slots at T = 8 us, where a slot is one microsecond
    * - ``test_window_50000_us_early_and_late_in_a_slot``

@@ -19,8 +19,8 @@ def cycle_now():
 
 
 def window(timeout_us):
-    """Cycles from issue to expiry allowed by Completion timeout: more than T, at most T + T/8."""
-    return CYCLES_PER_US * timeout_us + 1, CYCLES_PER_US * 9 * timeout_us // 8
+    """Cycles from issue to expiry allowed by Completion timeout: more than T, at most T + T/8 rounded up."""
+    return CYCLES_PER_US * timeout_us + 1, -(-CYCLES_PER_US * 9 * timeout_us // 8)
 
 
 class Piece:

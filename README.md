@@ -100,7 +100,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The forwarded-completion valid toward the egress now passes through the emission's 8-entry header FIFO read, a 128-way lookup of the read's answer generation and a compare in one cycle. This path has not been through synthesis timing.
 - The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_link_down_at_completion_grant` fails. With the far link dropped three cycles before the cycle in which a read's answer starts on an idle TX, the answer carries real data and starts one cycle after the event's boundary, with no TLP on the port at the boundary that it could have been chosen to follow. Containment (Events) gives such a read one synthesized response. The test reads "chosen to follow the TLP on the port" as needing a TLP on the port, so an answer chosen ahead of an empty port counts as built after the event.
-- `test_wheel.test_window_1_and_7_us_from_every_cycle_of_a_slot` fails. A piece issued in the first cycle of some slots expires 647 cycles after its issue at T = 1 us, where T + T/8 is 646.875 cycles, and 4,529 cycles after it at T = 7 us, where T + T/8 is 4,528.125. The prescaler makes 575 cycles from eighth-microsecond ticks of 71 and 72 cycles, so when T is not a multiple of 8 the nine wheel steps of a piece can pass the bound by a fraction of a cycle. At T = 8 and 50,000 us every piece lands inside the window.
 - `test_cont_corners.test_config_read_around_initiate_flr_completion` fails. A configuration read taken behind an Initiate Function Level Reset write from ten to seven cycles before that write's completion starts is answered in the next cycle, before the reset, and one taken from six cycles before to one after gets no completion. Containment (Events) completes every configuration request behind the write once, after the reset has ended, with the Completer ID from before it. The BAR0 write sweep over the same window passes.
 - `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
