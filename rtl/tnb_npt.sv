@@ -183,6 +183,7 @@ module tnb_npt
       .i_read_stranded     (read_stranded),
       .i_read_gen          (read_gen),
       .i_event_near        (i_event && i_near_fail),
+      .i_event_far         (i_event && i_far_fail),
       .o_take              (take),
       .o_take_tag          (take_tag),
       .o_commit            (commit),

@@ -21,6 +21,7 @@ module tnb_npt_emit
     input logic [TAGS-1:0] i_read_stranded,  // orphaned after its take
     input logic [TAGS-1:0] i_read_gen,
     input logic i_event_near,  // requester side failed
+    input logic i_event_far,  // completer side failed, generations move
     output logic o_take,  // answer taken for the read
     output logic [TAG_W-1:0] o_take_tag,
     output logic o_commit,  // first completion chosen, answer kind fixed
@@ -398,21 +399,48 @@ module tnb_npt_emit
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
   logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_free;
 
-  tnb_fifo #(
-      .WIDTH(HDR_ENTRY_W),
+  // The header FIFO keeps its own entries, so the entry behind the head can be read too
+  localparam int HDR_PTR_W = $clog2(HDR_DEPTH);
+
+  logic       [HDR_ENTRY_W-1:0] hdr_entry_r    [HDR_DEPTH];
+  logic       [  HDR_PTR_W-1:0] hdr_wr_ptr;
+  logic       [  HDR_PTR_W-1:0] hdr_rd_ptr;
+  logic       [  HDR_PTR_W-1:0] hdr_second_ptr;
+  logic                         hdr_pop;
+  hdr_entry_t                   hdr_second;
+
+  assign hdr_pop = ready_pop || hdr_drop_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_push) begin
+      hdr_entry_r[hdr_wr_ptr] <= hdr_in;
+    end
+  end
+
+  tnb_fifo_ptr #(
       .DEPTH(HDR_DEPTH)
-  ) u_hdr_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (cpl_push),
-      .i_data (hdr_in),
-      .i_pop  (ready_pop || hdr_drop_empty),
-      .o_valid(hdr_valid),
-      .o_data (hdr_data),
-      .o_full (hdr_full),
-      .o_count(hdr_count),
-      .o_free (hdr_free)
+  ) u_hdr_ptr (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_push  (cpl_push),
+      .i_pop   (hdr_pop),
+      .o_wr_ptr(hdr_wr_ptr),
+      .o_rd_ptr(hdr_rd_ptr),
+      .o_count (hdr_count)
   );
+
+  assign hdr_second_ptr = (hdr_rd_ptr == HDR_PTR_W'(HDR_DEPTH - 1)) ? '0 : hdr_rd_ptr + 1'b1;
+  assign hdr_valid = (hdr_count != '0);
+  assign hdr_data = hdr_entry_r[hdr_rd_ptr];
+  assign hdr_second = hdr_entry_t'(hdr_entry_r[hdr_second_ptr]);
+  assign hdr_full = (hdr_count == HDR_COUNT_W'(HDR_DEPTH));
+  assign hdr_free = HDR_COUNT_W'(HDR_DEPTH) - hdr_count;
+
+  // Only the recall check reads the entry behind the head
+  logic unused_hdr_second;
+
+  assign unused_hdr_second = ^{hdr_second.hdr, hdr_second.beats, hdr_second.last_dw,
+                               hdr_second.first, hdr_second.slot};
 
   tnb_fifo #(
       .WIDTH(CMD_W),
@@ -520,8 +548,46 @@ module tnb_npt_emit
       .o_free (ready_free)
   );
 
-  assign hdr_stale      = stale(i_read_gen, hdr_head.answer_only, hdr_head.gen, hdr_head.head_tag);
-  assign hdr_recall     = ready_valid && hdr_stale && !discard_r && !i_event_near;
+  // STALE HEAD
+  // The recall check of the head is registered. It is computed for the head of the next cycle,
+  // from the current head, the entry behind it or the header being pushed, and the pop picks
+  // one. A generation moves only in the cycle after a far-side event, and in that cycle the flag
+  // is old, so the head is neither shown nor recalled.
+  logic hdr_stale_r;
+  logic hdr_stale_nxt;
+  logic gen_moved_r;
+  logic head_stale;
+  logic second_stale;
+  logic push_stale;
+
+  assign head_stale = stale(i_read_gen, hdr_head.answer_only, hdr_head.gen, hdr_head.head_tag);
+  assign second_stale = stale(
+      i_read_gen, hdr_second.answer_only, hdr_second.gen, hdr_second.head_tag
+  );
+  assign push_stale = stale(i_read_gen, hdr_in.answer_only, hdr_in.gen, hdr_in.head_tag);
+
+  always_comb begin
+    if (hdr_valid && !hdr_pop) begin
+      hdr_stale_nxt = head_stale;
+    end else if (hdr_valid && (hdr_count != HDR_COUNT_W'(1))) begin
+      hdr_stale_nxt = second_stale;
+    end else begin
+      hdr_stale_nxt = push_stale;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_stale_r <= 1'b0;
+      gen_moved_r <= 1'b0;
+    end else begin
+      hdr_stale_r <= hdr_stale_nxt;
+      gen_moved_r <= i_event_far;
+    end
+  end
+
+  assign hdr_stale      = hdr_stale_r || gen_moved_r;
+  assign hdr_recall     = ready_valid && hdr_stale_r && !gen_moved_r && !discard_r && !i_event_near;
   assign ready_pop      = i_fcpl_pop || hdr_drop_full || hdr_recall;
   assign head_beats     = ready_beats ? OWED_W'(hdr_head.beats) : '0;
 
@@ -700,7 +766,11 @@ module tnb_npt_emit
 
   // A recalled answer's header is never popped by the egress
   a_no_stale_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pop |-> !hdr_stale);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fcpl_pop |-> !head_stale);
+
+  a_stale_flag_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_valid && !gen_moved_r |-> hdr_stale_r == head_stale);
 
   // Answer-only reads and containment
   a_ans_pop_valid :
