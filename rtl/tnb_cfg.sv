@@ -567,16 +567,16 @@ module tnb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       covered_count_r != '0 |-> flr_wait_r || init_flr_r || flr_event_r);
 
-  // One completion on the port and one chosen behind it at most
+  // At most three granted and not started: two in the TX register slice and one chosen to follow
   a_chosen_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) FLIGHT_W'(chosen_r) <= in_flight_r);
 
   a_started_chosen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_started |-> chosen_r != '0);
 
-  a_chosen_two :
+  a_chosen_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cpl_chosen |-> chosen_r < 2'd2 || i_cpl_started);
+      i_cpl_chosen |-> chosen_r < 2'd3 || i_cpl_started);
 
   a_no_choice_at_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !i_cpl_chosen);
