@@ -357,8 +357,10 @@ module tnb_rx_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pipe_body_out |-> s4_valid_r && !s4_done_r);
 
+  // A function reset discards S3 and S4 together
   a_s4_free_for_s3 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !s4_valid_r || s4_out);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !flush |-> !s4_valid_r || s4_out);
 
   a_beat_only_in_kept_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
