@@ -143,7 +143,9 @@ cfg to other units
 Egress
 ------
 
-The egress of side Y has six sources: posted writes (with their split and the peer-write markers), read pieces, local completions, forwarded completions, error messages and MSI-X writes. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is on the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128. A marker at the head of the posted stage is handed to ``tnb_msg`` Y once the TLP before it has been chosen, and never reaches TX. The TX beat registers sit in ``tnb_egr_tx`` and the stall timer in ``tnb_egr_stall``.
+The egress of side Y has six sources: posted writes (with their split and the peer-write markers), read pieces, local completions, forwarded completions, error messages and MSI-X writes. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is pushed toward the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128. A marker at the head of the posted stage is handed to ``tnb_msg`` Y once the TLP before it has been chosen, and never reaches TX. The TX register slice sits in ``tnb_egr_tx`` and the stall timer in ``tnb_egr_stall``.
+
+TX ready moves only a two-entry register slice at the TX output. Its out entry drives the port, and its skid entry takes a pushed beat while out keeps its own. The egress pushes a beat in every cycle that starts with the skid entry empty, so a port that takes every beat gets one per cycle, and on an idle port the first beat of a TLP appears in the cycle after its header is pushed, with no cycle added. A TLP starts when the port takes its header beat. ``p_retire``, ``np_started``, ``fcpl_started``, ``cpl_started``, ``msg_started``, ``msix_started`` and the stall timer all count that handshake. A link down or hot reset of side Y empties both entries in the cycle it cuts the TLP on the port. While TX holds ``tready`` low, a one-beat TLP on the port can have a second chosen header behind it in the skid entry, so up to three TLPs can be chosen and not yet started: two in the slice and the one chosen to follow. The payload of a write can be in the slice while its header still waits there, so the posted source discards a dropped write or consumes a marker only once no chosen write waits in the slice. Writes therefore still retire in order, and a peer write is applied only after the writes chosen before it have started.
 
 Storage
 -------
@@ -228,7 +230,7 @@ There are two timer wheels, because T is read when a piece's header is taken. A 
 
 The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers. Each taken answer has a slot in a 16-entry head ring, and the walk and the start set a done flag and a started flag in that slot. The head tag is released from the ring head once both are set.
 
-The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a two-entry chosen FIFO, which ``fcpl_started`` pops. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event.
+The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a chosen FIFO, which ``fcpl_started`` pops. The FIFO has room for the three headers that can be chosen and not yet started. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event.
 
 A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. The buffer reports parts in order, and an 8-entry queue in the tag tracker pairs each report with its part. A descriptor is pushed two cycles after its read is whole, the lowest head tag first when several reads end in one cycle, and ``np_abandon`` is registered, one cycle after the read ends. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state with nothing more expected, so later parts of the piece are unexpected and the piece waits for its timeout.
 
@@ -427,7 +429,7 @@ On an event that fails only Y, a read whose answer the emission took but whose f
 
 - the split stops in the cycle after the event;
 - completions still in the command FIFO are skipped by the walk, without a buffer read or a payload beat, and a walk under way finishes its completion but reports no more tags;
-- headers are dropped at the head of the header FIFO once their completion has left the walk, with their payload beats if any, and the next header is shown only after those beats are popped;
+- headers are dropped at the head of the header FIFO once their completion has left the walk, with their payload beats if any, and the next header is shown only after those beats are popped. The recall check of that head is a registered flag, computed for the next head from the current head, the entry behind it or the header being pushed. The generations move in the cycle after a far-side event, when the flag is still the old one, so in that cycle the head is neither shown nor dropped;
 - headers in egr X's stage are dropped by ``fcpl_recall`` and their beats popped by the egress, which grants nothing in the event cycle and the next, so the flag (computed from the updated generation) is in place before a recalled header could be chosen;
 - the ring entry leaves the ring without a release.
 
@@ -438,7 +440,7 @@ The emission's take stage takes an answer-only read only while no descriptor is 
 Where the containment build differs from the plan:
 
 - A window read blocked at ingress is not answered by cfg. It keeps its place in the NP queue with ``answer_only`` set, and ord hands it to the tag tracker, whose emission already builds Completer Abort and all-ones answers split at the near MPS. The NP entry reserved by its grant is used, so the grant counts are unchanged, and the answer is not ordered against posted writes.
-- The egress treats a TLP as started once the arbiter has chosen it, at most one TLP ahead of the port, so on an event that TLP is still sent (except on a failed side's TX after a link down or hot reset). Dropping it would mean handing back credits and a read tag that were already charged. The specification states this (Containment, Events).
+- The egress treats a TLP as started once the arbiter has chosen it, so on an event every chosen TLP is still sent (except on a failed side's TX after a link down or hot reset). While TX takes every beat that is at most one TLP ahead of the port, and while TX holds ``tready`` low a second chosen TLP can wait in the skid entry of the TX register slice. Dropping it would mean handing back credits and a read tag that were already charged. The specification states this (Containment, Events).
 
 Messages
 --------

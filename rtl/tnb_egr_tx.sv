@@ -1,4 +1,4 @@
-// TX side of the egress: the chosen TLP, the TLP whose payload is loading and the TX beat register.
+// TX side of the egress: the chosen TLP, the TLP whose payload is loading and the TX register slice.
 module tnb_egr_tx
   import tnb_pkg::*;
 #(
@@ -59,8 +59,9 @@ module tnb_egr_tx
   endfunction
 
   // REGISTERS
-  // sel holds the TLP chosen next, act the TLP whose payload beats are being loaded, out the TX
-  // beat. An inline TLP waits for no FIFO, because its payload rides along or because it has none.
+  // sel holds the TLP chosen next and act the TLP whose payload beats are being loaded. The TX
+  // register slice has two entries, out on the port and skid behind it. An inline TLP waits for
+  // no FIFO, because its payload rides along or because it has none.
   logic                    sel_valid_r;
   logic                    sel_valid_nxt;
   tlp_hdr_t                sel_hdr_r;
@@ -114,8 +115,28 @@ module tnb_egr_tx
   logic                    out_retire_r;
   logic                    out_retire_nxt;
 
+  logic                    skid_valid_r;
+  logic                    skid_valid_nxt;
+  logic     [  DATA_W-1:0] skid_data_r;
+  logic     [  KEEP_W-1:0] skid_keep_r;
+  logic                    skid_last_r;
+  logic                    skid_header_r;
+  logic                    skid_header_nxt;
+  logic     [SOURCE_W-1:0] skid_source_r;
+  logic                    skid_retire_r;
+
   // BEAT LOAD
-  logic                    load;
+  // A beat is pushed into the slice while its skid entry is empty, which keeps one beat per cycle
+  // on a port that takes every beat. TX ready only moves the slice.
+  logic                    room;
+  logic                    push;
+  logic     [  DATA_W-1:0] push_data;
+  logic     [  KEEP_W-1:0] push_keep;
+  logic                    push_last;
+  logic                    push_header;
+  logic                    tx_valid;
+  logic                    tx_take;
+  logic                    out_free;
   logic                    act_ready;
   logic                    sel_ready;
   logic                    payload_step;
@@ -126,17 +147,17 @@ module tnb_egr_tx
   logic                    rest_done;
   logic                    decide;
 
-  assign load = !out_valid_r || i_tx_tready;
+  assign room = !skid_valid_r;
   assign act_ready = act_inline_r || (act_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
   assign sel_ready = sel_inline_r || (sel_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
-  assign payload_step = act_valid_r && act_ready && (load || act_discard_r);
+  assign payload_step = act_valid_r && act_ready && (room || act_discard_r);
   assign payload_load = payload_step && !act_discard_r;
-  assign header_load = load && !act_valid_r && sel_valid_r && sel_ready && !sel_discard_r &&
+  assign header_load = room && !act_valid_r && sel_valid_r && sel_ready && !sel_discard_r &&
       !i_link_cut;
   assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r;
 
   // The next TLP is decided once nothing is left to load of the current one after this cycle,
-  // which is while its second-to-last beat is on the port, or every cycle for one-beat TLPs.
+  // which is while its second-to-last beat is pushed, or every cycle for one-beat TLPs.
   assign sel_free = !sel_valid_r || header_load;
   assign rest_done = header_load ? (sel_beats_r == '0) :
                      payload_load ? (act_left_r == BEATS_W'(1)) : !act_valid_r;
@@ -186,7 +207,7 @@ module tnb_egr_tx
     end
   end
 
-  // ACTIVE TLP AND TX BEAT
+  // ACTIVE TLP
   always_comb begin
     act_valid_nxt   = act_valid_r;
     act_left_nxt    = act_left_r;
@@ -195,14 +216,6 @@ module tnb_egr_tx
     act_last_dw_nxt = act_last_dw_r;
     act_data_nxt    = act_data_r;
     act_discard_nxt = act_discard_r;
-
-    out_valid_nxt   = out_valid_r;
-    out_data_nxt    = out_data_r;
-    out_keep_nxt    = out_keep_r;
-    out_last_nxt    = out_last_r;
-    out_header_nxt  = out_header_r;
-    out_source_nxt  = out_source_r;
-    out_retire_nxt  = out_retire_r;
 
     if (payload_step) begin
       act_left_nxt  = act_left_r - 1'b1;
@@ -217,13 +230,7 @@ module tnb_egr_tx
       act_discard_nxt = 1'b1;
     end
 
-    if (payload_load) begin
-      out_valid_nxt = 1'b1;
-      out_data_nxt = act_inline_r ? DATA_W'(act_data_r) : act_fcpl_r ? i_fcpl_pld_data : i_pld_data;
-      out_keep_nxt = (act_left_r == BEATS_W'(1)) ? dw_keep(act_last_dw_r) : '1;
-      out_last_nxt = (act_left_r == BEATS_W'(1));
-      out_header_nxt = 1'b0;
-    end else if (header_load) begin
+    if (header_load) begin
       act_valid_nxt   = (sel_beats_r != '0);
       act_left_nxt    = sel_beats_r;
       act_inline_nxt  = sel_inline_r;
@@ -231,28 +238,75 @@ module tnb_egr_tx
       act_last_dw_nxt = sel_last_dw_r;
       act_data_nxt    = sel_data_r;
       act_discard_nxt = 1'b0;
-
-      out_valid_nxt   = 1'b1;
-      out_data_nxt    = DATA_W'(sel_hdr_r);
-      out_keep_nxt    = sel_4dw_r ? KEEP_HDR_4DW : KEEP_HDR_3DW;
-      out_last_nxt    = (sel_beats_r == '0);
-      out_header_nxt  = 1'b1;
-      out_source_nxt  = sel_source_r;
-      out_retire_nxt  = sel_retire_r;
-    end else if (load) begin
-      out_valid_nxt  = 1'b0;
-      out_header_nxt = 1'b0;
     end
 
     // A link failure cuts the TLP on the port and throws away the rest of its payload
     if (i_link_cut) begin
-      out_valid_nxt   = 1'b0;
-      out_header_nxt  = 1'b0;
       act_discard_nxt = 1'b1;
     end
 
     if (!act_valid_nxt) begin
       act_discard_nxt = 1'b0;
+    end
+  end
+
+  // PUSHED BEAT
+  assign push = payload_load || header_load;
+
+  always_comb begin
+    if (payload_load) begin
+      push_data   = act_inline_r ? DATA_W'(act_data_r) : act_fcpl_r ? i_fcpl_pld_data : i_pld_data;
+      push_keep   = (act_left_r == BEATS_W'(1)) ? dw_keep(act_last_dw_r) : '1;
+      push_last   = (act_left_r == BEATS_W'(1));
+      push_header = 1'b0;
+    end else begin
+      push_data   = DATA_W'(sel_hdr_r);
+      push_keep   = sel_4dw_r ? KEEP_HDR_4DW : KEEP_HDR_3DW;
+      push_last   = (sel_beats_r == '0);
+      push_header = 1'b1;
+    end
+  end
+
+  // TX REGISTER SLICE
+  // The out entry takes the skid beat, or else the pushed one, whenever the port takes its beat
+  // or it is empty. The skid entry holds a pushed beat only while out keeps its own.
+  assign tx_valid = out_valid_r && !i_link_reset;
+  assign tx_take  = tx_valid && i_tx_tready;
+  assign out_free = !out_valid_r || tx_take;
+
+  always_comb begin
+    out_valid_nxt   = out_valid_r;
+    out_data_nxt    = out_data_r;
+    out_keep_nxt    = out_keep_r;
+    out_last_nxt    = out_last_r;
+    out_header_nxt  = out_header_r;
+    out_source_nxt  = out_source_r;
+    out_retire_nxt  = out_retire_r;
+    skid_valid_nxt  = skid_valid_r;
+    skid_header_nxt = skid_header_r;
+
+    if (out_free) begin
+      out_valid_nxt  = skid_valid_r || push;
+      out_data_nxt   = skid_valid_r ? skid_data_r : push_data;
+      out_keep_nxt   = skid_valid_r ? skid_keep_r : push_keep;
+      out_last_nxt   = skid_valid_r ? skid_last_r : push_last;
+      out_header_nxt = skid_valid_r ? skid_header_r : push && push_header;
+      out_source_nxt = skid_valid_r ? skid_source_r : sel_source_r;
+      out_retire_nxt = skid_valid_r ? skid_retire_r : sel_retire_r;
+      skid_valid_nxt = 1'b0;
+    end else if (push) begin
+      skid_valid_nxt = 1'b1;
+    end
+
+    if (push) begin
+      skid_header_nxt = push_header;
+    end
+
+    if (i_link_cut) begin
+      out_valid_nxt   = 1'b0;
+      out_header_nxt  = 1'b0;
+      skid_valid_nxt  = 1'b0;
+      skid_header_nxt = 1'b0;
     end
   end
 
@@ -273,6 +327,8 @@ module tnb_egr_tx
       out_header_r <= 1'b0;
       out_source_r <= '0;
       out_retire_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+      skid_header_r <= 1'b0;
     end else begin
       sel_valid_r <= sel_valid_nxt;
       sel_beats_r <= sel_beats_nxt;
@@ -289,6 +345,8 @@ module tnb_egr_tx
       out_header_r <= out_header_nxt;
       out_source_r <= out_source_nxt;
       out_retire_r <= out_retire_nxt;
+      skid_valid_r <= skid_valid_nxt;
+      skid_header_r <= skid_header_nxt;
     end
   end
 
@@ -305,25 +363,57 @@ module tnb_egr_tx
     out_keep_r    <= out_keep_nxt;
   end
 
-  // STARTED HEADERS
-  // Nothing leaves while the link is down or in hot reset. A posted write whose header is cut or
-  // whose chosen TLP is discarded has not started, so it retires as a drop.
-  logic tx_valid;
-  logic started;
+  // The skid entry is loaded on every push and read only while skid_valid_r is set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_last_r   <= 1'b0;
+      skid_source_r <= '0;
+      skid_retire_r <= 1'b0;
+    end else if (push) begin
+      skid_last_r   <= push_last;
+      skid_source_r <= sel_source_r;
+      skid_retire_r <= sel_retire_r;
+    end
+  end
 
-  assign tx_valid = out_valid_r && !i_link_reset;
-  assign started = tx_valid && i_tx_tready && out_header_r;
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      skid_data_r <= push_data;
+      skid_keep_r <= push_keep;
+    end
+  end
+
+  // STARTED HEADERS
+  // A TLP starts when the port takes its header beat. Nothing leaves while the link is down or in
+  // hot reset. A posted write whose header is cut in the slice or whose chosen TLP is discarded
+  // has not started, so it retires as a drop. The slice never holds two posted headers, because
+  // every posted write has a payload beat behind its header.
+  logic started;
+  logic out_cut_retire;
+  logic skid_cut_retire;
+
+  assign started = tx_take && out_header_r;
+  assign out_cut_retire = out_valid_r && out_header_r && !started &&
+      (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign skid_cut_retire = skid_valid_r && skid_header_r &&
+      (skid_source_r == SOURCE_W'(SRC_POSTED)) && skid_retire_r;
   assign o_started = started;
   assign o_started_source = out_source_r;
   assign o_started_retire = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
-  assign o_cut_retire = i_link_cut && out_valid_r && out_header_r && !started &&
-      (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
+  assign o_cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
   assign o_discard_retire = discard_move && (sel_source_r == SOURCE_W'(SRC_POSTED)) && sel_retire_r;
 
   // PAYLOAD OWNERSHIP
   // Beats of dropped entries are popped only once the TLPs chosen before them hold no FIFO beat.
+  // A dropped write or a marker also waits until every chosen write has started, because it
+  // retires and writes are retired in order. The payload of a write can be in the slice while
+  // its header still waits there.
+  logic posted_waiting;
+
+  assign posted_waiting = (out_valid_r && out_header_r && (out_source_r == SOURCE_W'(SRC_POSTED)))
+      || (skid_valid_r && skid_header_r && (skid_source_r == SOURCE_W'(SRC_POSTED)));
   assign o_posted_free = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
-      !(act_valid_r && !act_inline_r && !act_fcpl_r);
+      !(act_valid_r && !act_inline_r && !act_fcpl_r) && !posted_waiting;
   assign o_forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
       !(act_valid_r && !act_inline_r && act_fcpl_r);
 
@@ -331,9 +421,11 @@ module tnb_egr_tx
   assign o_pld_pop = payload_step && !act_inline_r && !act_fcpl_r;
   assign o_fcpl_pld_pop = payload_step && !act_inline_r && act_fcpl_r;
   assign o_decide = decide;
-  assign o_waiting = sel_valid_r || (out_valid_r && out_header_r);
+  assign o_waiting = sel_valid_r || (out_valid_r && out_header_r) ||
+      (skid_valid_r && skid_header_r);
   assign o_window_busy = (sel_valid_r && WINDOW[sel_source_r]) ||
-      (out_valid_r && out_header_r && WINDOW[out_source_r]) || (act_valid_r && act_discard_r);
+      (out_valid_r && out_header_r && WINDOW[out_source_r]) ||
+      (skid_valid_r && skid_header_r && WINDOW[skid_source_r]) || (act_valid_r && act_discard_r);
 
   assign o_tx_tdata = out_data_r;
   assign o_tx_tkeep = out_keep_r;
@@ -401,7 +493,7 @@ module tnb_egr_tx
   // Both FIFOs store a TLP whole before its header is visible, so a payload beat never waits
   a_payload_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && act_valid_r && !act_inline_r |-> act_ready);
+      room && act_valid_r && !act_inline_r |-> act_ready);
 
   a_act_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_valid_r == (act_left_r != '0));
@@ -411,7 +503,22 @@ module tnb_egr_tx
       i_link_reset |-> !o_tx_tvalid && !header_load);
 
   a_cut_at_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_cut |=> !out_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_cut |=> !out_valid_r && !skid_valid_r);
+
+  // Register slice
+  a_skid_behind_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+
+  a_push_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !skid_valid_r);
+
+  a_empty_port_loads_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && !out_valid_r && !i_link_cut |=> out_valid_r && !skid_valid_r);
+
+  a_one_posted_header_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_cut_retire && skid_cut_retire));
 
   a_discard_after_link_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -53,6 +53,10 @@ module tnb_npt_emit_heads
 );
 
   localparam int PTR_W = RING_W + 1;
+  // At most three headers are chosen and not started: the one chosen to follow and two in the TX
+  // register slice. The flop FIFO needs a power of two.
+  localparam int CHOSEN_DEPTH = 4;
+  localparam int CHOSEN_COUNT_W = $clog2(CHOSEN_DEPTH + 1);
 
   // TYPES
   typedef struct packed {
@@ -91,8 +95,8 @@ module tnb_npt_emit_heads
   logic [OUT_W-1:0] chosen_data;
   out_t chosen_head;
   logic chosen_full;
-  logic [1:0] chosen_count;
-  logic [1:0] chosen_free;
+  logic [CHOSEN_COUNT_W-1:0] chosen_count;
+  logic [CHOSEN_COUNT_W-1:0] chosen_free;
   logic chosen_pop;
   out_t start_entry;
 
@@ -160,7 +164,7 @@ module tnb_npt_emit_heads
 
   tnb_fifo #(
       .WIDTH(OUT_W),
-      .DEPTH(2)
+      .DEPTH(CHOSEN_DEPTH)
   ) u_chosen_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -392,7 +396,11 @@ module tnb_npt_emit_heads
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_recall |-> staged_head_valid_r);
 
   a_fifo_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_count + chosen_free == 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chosen_count + chosen_free == CHOSEN_COUNT_W'(CHOSEN_DEPTH));
+
+  a_chosen_three :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_count <= CHOSEN_COUNT_W'(3));
 
   // Ring order and flags
   a_answer_start_in_ring :

@@ -349,7 +349,8 @@ module tnb_top
   // link-state inputs reach the units through the registers of tnb_cont, so the port
   // handshakes are gated with the raw resets to keep any transfer from being taken in
   // those cycles. The gated valid and ready also go into the units, so a beat is never
-  // counted on one side of the port only.
+  // counted on one side of the port only. TX ready moves only the register slice at the
+  // egress output, and the egress decides on the slice's registered space.
   logic a_rx_tready;
   logic a_np_grant;
   logic a_tx_tvalid;

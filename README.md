@@ -97,11 +97,11 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
-- The forwarded-completion valid toward the egress now passes through the emission's 8-entry header FIFO read, a 128-way lookup of the read's answer generation and a compare in one cycle. This path has not been through synthesis timing.
 - The formal proofs run at small sizes. `tnb_ord` is checked to depth 8 and one answer per read to depth 10 (bounded, not proved), and `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_link_down_at_completion_grant` fails. With the far link dropped three cycles before the cycle in which a read's answer starts on an idle TX, the answer carries real data and starts one cycle after the event's boundary, with no TLP on the port at the boundary that it could have been chosen to follow. Containment (Events) gives such a read one synthesized response. The test reads "chosen to follow the TLP on the port" as needing a TLP on the port, so an answer chosen ahead of an empty port counts as built after the event.
 - `test_cont_corners.test_config_read_around_initiate_flr_completion` fails. A configuration read taken behind an Initiate Function Level Reset write from ten to seven cycles before that write's completion starts is answered in the next cycle, before the reset, and one taken from six cycles before to one after gets no completion. Containment (Events) completes every configuration request behind the write once, after the reset has ended, with the Completer ID from before it. The BAR0 write sweep over the same window passes.
+- While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The scoreboard lets only the first TLP after an event's boundary be one from before the event, so a test that holds a TX across an event with such TLPs would report the second one. No test run so far does this.
 - `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. The raw link-state inputs gate `i_tx_tready` at the top and reach the egress decision and from there the tag tracker and ord in the same cycle, the worst path at +94.1 ps. Layout has not been run.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout has not been run.
 - `.ci/run` takes about 18 minutes here (1,099 s for the six checks), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes.
