@@ -756,7 +756,7 @@ Requests behind an Initiate Function Level Reset are the TLPs taken on RX X afte
 
 Another event of side X (a link down, hot reset, FLR or egress stall) before one of these completions has started drops it with the rest.
 
-On an egress stall of side X, TX X finishes the TLP on its port and every other TLP at side X's egress is dropped, including the one already chosen to follow the TLP on the port. The chosen TLP is still sent only if it moves onto the port in the cycle the event is acted on, which it does when TX X takes the last beat of the TLP on the port in that cycle or presents no beat. A posted write dropped this way is counted in ``CONT_DROPPED``, and completions, local completions, error messages and MSI-X writes are dropped as for any failed side. A read piece dropped this way keeps its tag until its timeout, counted from the event, and its quarantine have ended. TX X presents no other TLP until side X's function reset has ended.
+On an egress stall of side X, TX X finishes the TLP on its port. If the beat on the port is the last of its TLP, or TX X presents no beat, the TLP chosen to follow it is sent too, because its header has already entered the egress's output register. Every other TLP at side X's egress is dropped, including one chosen to follow a TLP whose middle beat is on the port. A posted write dropped this way is counted in ``CONT_DROPPED``, and completions, local completions, error messages and MSI-X writes are dropped as for any failed side. A read piece dropped this way keeps its tag until its timeout, counted from the event, and its quarantine have ended. TX X presents no other TLP until side X's function reset has ended.
 
 The stall condition of side X is re-armed only after TX X takes a TLP header again, or after side X's link goes down. The end of the function reset that the stall started does not re-arm it, so a partner that stays stalled raises one event and not one after each function reset.
 
@@ -767,7 +767,7 @@ Re-arm
 
 While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no window or peer TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. Configuration and BAR0 accesses, which are served while contained, do not hold it open, except in the two cycles after their header beat is taken on RX, before their BAR is matched. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
 
-After an egress stall of side X, re-arm waits for the TLP left on TX X's port to complete, because the partner takes its remaining beats, or for side X's link to go down, which cuts that TLP. Every other TLP at side X's egress was dropped at the event, so nothing else there waits for TX X. The writes dropped behind that TLP are counted in ``CONT_DROPPED`` by the time the flush has finished.
+After an egress stall of side X, re-arm waits for the TLPs left to TX X (the TLP on its port, and the one that follows it as described above) to complete, because the partner takes their remaining beats, or for side X's link to go down, which cuts them. Every other TLP at side X's egress was dropped at the event, so nothing else there waits for TX X. The writes dropped behind that TLP are counted in ``CONT_DROPPED`` by the time the flush has finished.
 
 Tags held after an FLR or an egress stall stay held across re-arm until their completion arrives (and is dropped) or their timeout and quarantine end.
 

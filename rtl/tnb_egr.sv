@@ -111,8 +111,9 @@ module tnb_egr
   logic fail_event;
   logic stall_fail;
   logic link_cut;
-  logic port_held;
   logic chosen_discard;
+  logic tx_chosen_dropped;
+  logic [SOURCE_W-1:0] tx_chosen_source;
   logic grant_block;
   logic local_flush;
   logic posted_free;
@@ -123,11 +124,7 @@ module tnb_egr
   assign stall_fail = fail_event && i_fail_stall;
   assign link_cut = i_link_reset || (fail_event && i_fail_link);
 
-  // The TX beat register takes no header while the beat on the port is held or is not the last of
-  // its TLP, so only then is the stall discard given. In any other event cycle the chosen TLP is
-  // moving onto the port and is sent.
-  assign port_held = o_tx_tvalid && (!i_tx_tready || !o_tx_tlast);
-  assign chosen_discard = (fail_event && i_fail_link) || (stall_fail && port_held);
+  assign chosen_discard = (fail_event && i_fail_link) || stall_fail;
   assign grant_block = i_event || event_d_r || i_func_reset || i_link_reset;
   assign local_flush = fail_event || i_func_reset || i_link_reset;
 
@@ -430,6 +427,8 @@ module tnb_egr
       .i_link_reset    (i_link_reset),
       .i_link_cut      (link_cut),
       .i_link_failed   (chosen_discard),
+      .o_chosen_dropped(tx_chosen_dropped),
+      .o_chosen_source (tx_chosen_source),
       .o_started       (started),
       .o_started_source(started_source),
       .o_started_retire(started_retire),
@@ -478,16 +477,10 @@ module tnb_egr
   end
 
   // CHOSEN TLP DROPPED ON A STALL
-  // Open TLPs are granted and have no header taken, at most the header on the port and the chosen
-  // TLP. A read piece or local completion discarded on a stall never starts, so its start is
-  // reported once after the event, in a cycle without a real start. This runs the tag timer of the
-  // read and takes the completion out of the count the configuration space keeps in flight.
-  logic [      1:0] open_r;
-  logic [      1:0] open_nxt;
-  logic             in_tlp_r;  // beats of a TLP taken on the port, not yet its last
+  // A read piece or local completion discarded on a stall never starts, so its start is reported
+  // once after the event, in a cycle without a real start. This runs the tag timer of the read and
+  // takes the completion out of the count the configuration space keeps in flight.
   logic             stall_hold_r;  // the TLP on the port at a stall has not ended
-  logic             port_header;
-  logic             chosen_valid;
   logic             chosen_dropped;
   logic             read_owed_r;
   logic             read_owed_nxt;
@@ -495,41 +488,26 @@ module tnb_egr
   logic             cpl_owed_nxt;
   logic [TAG_W-1:0] chosen_tag_r;
 
-  assign port_header = o_tx_tvalid && !in_tlp_r;
-  assign chosen_valid = (open_r == 2'(port_header) + 2'd1);
-  assign chosen_dropped = stall_fail && port_held && chosen_valid;
+  assign chosen_dropped = stall_fail && tx_chosen_dropped;
 
   always_comb begin
-    open_nxt = open_r + 2'(grant != '0) - 2'(started) - 2'(chosen_dropped);
-    if (link_cut) begin
-      open_nxt = '0;
-    end
-
     read_owed_nxt = (read_owed_r && started) ||
-        (chosen_dropped && (last_grant_r == SOURCE_W'(SRC_READ)));
+        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_READ)));
     cpl_owed_nxt = (cpl_owed_r && started) ||
-        (chosen_dropped && (last_grant_r == SOURCE_W'(SRC_COMPLETION)));
+        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_COMPLETION)));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r       <= '0;
-      in_tlp_r     <= 1'b0;
       stall_hold_r <= 1'b0;
       read_owed_r  <= 1'b0;
       cpl_owed_r   <= 1'b0;
     end else begin
-      open_r      <= open_nxt;
       read_owed_r <= read_owed_nxt;
       cpl_owed_r  <= cpl_owed_nxt;
-      if (link_cut) begin
-        in_tlp_r <= 1'b0;
-      end else if (o_tx_tvalid && i_tx_tready) begin
-        in_tlp_r <= !o_tx_tlast;
-      end
       if (stall_fail) begin
         stall_hold_r <= 1'b1;
-      end else if (link_cut || !o_tx_tvalid || (i_tx_tready && o_tx_tlast)) begin
+      end else if (link_cut || !o_tx_tvalid) begin
         stall_hold_r <= 1'b0;
       end
     end
@@ -584,9 +562,8 @@ module tnb_egr
       .o_stall     (o_stall)
   );
 
-  // After a stall the TLP on the port, or the chosen one that took its place in the event cycle,
-  // holds the flush until its last beat is taken. The port is seen empty after the event cycle if
-  // there was none.
+  // After a stall the beats left in the TX register slice hold the flush until the port has taken
+  // them. That is the TLP on the port and, behind its last beat, the header of the next one.
   assign o_idle = posted_empty && read_empty && forwarded_empty && posted_free && forwarded_free &&
       !tx_window_busy && !stall_hold_r;
 
@@ -699,15 +676,6 @@ module tnb_egr
       o_cpl_started && started |-> sva_completion);
 
   // Stall discard
-
-  a_open_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r <= 2'd2);
-
-  a_started_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) started |-> open_r != '0);
-
-  a_port_header_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_header |-> open_r != '0);
 
   a_stall_discard_no_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

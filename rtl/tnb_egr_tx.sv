@@ -35,7 +35,9 @@ module tnb_egr_tx
     output logic o_fcpl_pld_pop,
     input logic i_link_reset,
     input logic i_link_cut,  // cut the TLP on the port now
-    input logic i_link_failed,  // event, this side failed by link
+    input logic i_link_failed,  // event, this side failed by link or stall
+    output logic o_chosen_dropped,  // the chosen TLP is dropped by this event
+    output logic [SOURCE_W-1:0] o_chosen_source,
     output logic o_started,
     output logic [SOURCE_W-1:0] o_started_source,
     output logic o_started_retire,
@@ -146,6 +148,7 @@ module tnb_egr_tx
   logic                    sel_free;
   logic                    rest_done;
   logic                    decide;
+  logic                    chosen_dropped;
 
   assign room = !skid_valid_r;
   assign act_ready = act_inline_r || (act_fcpl_r ? i_fcpl_pld_valid : i_pld_valid);
@@ -155,6 +158,9 @@ module tnb_egr_tx
   assign header_load = room && !act_valid_r && sel_valid_r && sel_ready && !sel_discard_r &&
       !i_link_cut;
   assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r;
+
+  // A chosen TLP whose header enters the slice in the event cycle is sent with the one on the port
+  assign chosen_dropped = i_link_failed && sel_valid_r && !header_load;
 
   // The next TLP is decided once nothing is left to load of the current one after this cycle,
   // which is while its second-to-last beat is pushed, or every cycle for one-beat TLPs.
@@ -183,7 +189,7 @@ module tnb_egr_tx
       sel_discard_nxt = 1'b0;
     end
 
-    if (i_link_failed && sel_valid_r) begin
+    if (chosen_dropped) begin
       sel_discard_nxt = 1'b1;
     end
 
@@ -398,6 +404,8 @@ module tnb_egr_tx
   assign skid_cut_retire = skid_valid_r && skid_header_r &&
       (skid_source_r == SOURCE_W'(SRC_POSTED)) && skid_retire_r;
   assign o_started = started;
+  assign o_chosen_dropped = chosen_dropped;
+  assign o_chosen_source = sel_source_r;
   assign o_started_source = out_source_r;
   assign o_started_retire = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
   assign o_cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
