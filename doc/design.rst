@@ -54,7 +54,7 @@ A configuration write stops S1 from taking the next TLP until cfg has applied it
 
 ``o_rx_tready`` is registered. It is lowered when the free space in ord's header or payload FIFO, less the space that TLPs already in the pipeline may still take, falls below one maximum TLP.
 
-The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion.
+The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion. A function reset takes back every grant whose TLP has not left S4, except the grants of the configuration requests that rx holds through the reset of an Initiate FLR.
 
 In all-ones mode the grant also keeps to the answer budget of the interface specification (Flow control and the non-posted grant). ``tnb_rx_grant`` holds the total cost of the forwarded reads (14 bits, enough for 160 reads of 96 beats) and the count of grants whose TLP has not left S4. S3 computes the cost of every TLP for both MPS sizes, ``(n >> 4) + (n >> 5) + 2`` and ``(n >> 4) + (n >> 6) + 2`` with n = Length - 1 taken modulo 1,024, and S4 picks one with the current MPS. The cost travels with the read in ``np_desc_t.cost`` and in the ``npt_issue_t.cost`` of its first piece. ``tnb_npt_reads`` keeps it under the head tag, and ``tnb_npt`` XY hands it back on ``o_cost_release_valid`` and ``o_cost_release`` one cycle after the read is freed (its last tag released by the emission), at most once per cycle, to ``i_cost_release_valid`` and ``i_cost_release`` of rx X.
 
@@ -409,7 +409,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - unit
      - what it does
    * - rx X
-     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in S0 or S1 and no blocked window or peer TLP in S2 to S4.
+     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. A function reset that follows ``init_flr`` from cfg X keeps the configuration requests in S0 to S4 instead, as headers in five held slots, together with their grants. Once the reset ends they are replayed into S1 oldest first, one per cycle, with no payload, while S0 waits, and they leave S4 with ``o_loc_kept``. A link reset or another event of X (``fail``) drops them. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in S0 or S1 and no blocked window or peer TLP in S2 to S4.
    * - xlat X
      - ``i_func_reset`` clears the segment VALID bits and the requester-ID table (already built).
    * - ord XY
@@ -417,9 +417,9 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - npt XY
      - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not been chosen by egr X gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out, and one whose answer the emission already took is recalled, see below), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
    * - egr Y
-     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, while the TLP on the port is finished. The discard is given only if the beat on the port is held or is not the last of its TLP, because only then can ``tnb_egr_tx`` take no header in that cycle. A discarded read piece or local completion gets a late ``np_started`` (with the tag kept from its grant) or ``cpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it in flight. The dropped writes behind the TLP on the port pop their payload beats only after it, because they share its payload FIFO. ``o_idle`` stays low from the stall until the last beat of the TLP on the port (or of the chosen one, if it moved onto the port in the event cycle) is taken or ``link_reset`` is seen, so the flush waits for that TLP. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
+     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord): it pops the payload beats without sending, pulses ``p_retire`` and ``o_drop``, one write at a time. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, unless its header enters the TX register slice in the event cycle, while the beats already in the slice are finished. The header enters only when every beat of the TLP ahead of it is in the slice and the skid entry is free, so the chosen TLP follows a TLP whose last beat is on the port and is dropped behind a middle beat. A discarded read piece, local completion or error message gets a late ``np_started`` (with the tag kept from its grant), ``cpl_started`` or ``msg_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it as granted. The dropped writes behind the TLP on the port pop their payload beats only after it, because they share its payload FIFO. ``o_idle`` stays low from the stall until the slice is empty or ``link_reset`` is seen, so the flush waits for the TLPs in the slice. A marker at the head of the P stage is handed to msg Y once the TLP before it has been granted, and retired. The stall timer counts ``us_tick`` while the oldest waiting TLP waits with the link up, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken, and ``o_msg_chosen`` likewise for an error message. ``o_idle``: P, NP and forwarded-completion stages empty and no drop in progress.
    * - cfg X
-     - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. A later Initiate FLR write that arrives while the first waits, or in the cycle after its completion started, is covered by the first reset. Its completion is queued with a ``keep`` flag and the ID of the write, and it is never offered before the event of that reset. That event (``flr_event_r`` and not ``fail_link``) spares kept entries, so the drop walk stops at each one, which is offered once the function reset ends and then sent with its stored ID. Any other event drops them with the rest. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X. A local completion granted before an event (``cpl_chosen``) is still sent unless the side's link went down, so the drop keeps it in the count of completions in flight that the Initiate FLR wait is measured against.
+     - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. Every request that arrives while the Initiate FLR waits, or in the cycle after its completion started, is covered by that reset. Its completion is queued with a ``keep`` flag and the ID of that time, and it is never offered before the event of that reset, and a covered Initiate FLR write starts no wait of its own. That event (``flr_event_r`` and not ``fail_link``) spares kept entries, so the drop walk stops at each one, which is offered once the function reset ends and then sent with its stored ID. Any other event drops them with the rest. A request that rx X held through the reset (``loc_kept``) is neither applied nor logged, and its completion carries the ID saved at that event. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X. A local completion granted before an event (``cpl_chosen``) is still sent unless the side's link went down, so the drop keeps it in the count of completions in flight that the Initiate FLR wait is measured against. In the same way a message granted before an event (``msg_chosen``) keeps its slot and its kind pending through the drop until its header starts.
    * - msg X
      - Doorbells, scratchpads, MSI-X table and PBA, markers from egr X, the MSI-X writes toward TX X as a sixth egress source, and ``irq`` from cont.
 

@@ -16,6 +16,7 @@ module tnb_cfg
     input  logic                          i_fail_link,         // by link down or hot reset
     input  logic                          i_loc_valid,
     input  loc_req_t                      i_loc_req,
+    input  logic                          i_loc_kept,          // held through an Initiate FLR
     output logic                          o_loc_release,
     output cfg_state_t                    o_cfg_state,
     output logic                          o_cpl_valid,
@@ -24,6 +25,7 @@ module tnb_cfg
     output logic                          o_msg_valid,
     output loc_tlp_t                      o_msg_tlp,
     input  logic                          i_msg_pop,
+    input  logic                          i_msg_chosen,        // message granted at the egress
     input  logic                          i_msg_started,
     input  logic                          i_unexp_valid,
     input  tlp_hdr_t                      i_unexp_hdr,
@@ -94,8 +96,10 @@ module tnb_cfg
   logic                   memory_read;
   logic                   atomic;
 
-  assign cfg_write = i_loc_valid && (i_loc_req.op == LOC_CFG_WRITE);
-  assign error = i_loc_valid && (i_loc_req.op inside {LOC_REFUSE, LOC_CPL});
+  // A request held through the reset of an Initiate FLR is only answered. Its write belongs
+  // before the reset and its error would have been cleared by it.
+  assign cfg_write = i_loc_valid && (i_loc_req.op == LOC_CFG_WRITE) && !i_loc_kept;
+  assign error = i_loc_valid && (i_loc_req.op inside {LOC_REFUSE, LOC_CPL}) && !i_loc_kept;
   assign error_cause = (i_loc_req.op == LOC_CPL) ? CAUSE_UNEXPECTED_CPL : i_loc_req.cause;
 
   // A BAR0 DW is written only with all four byte enables set
@@ -354,20 +358,24 @@ module tnb_cfg
   logic                flr_started;
   logic                init_flr_r;
   logic                flr_event_r;  // the event of this reset is acted on now
+  logic                behind_flr;  // a request now is covered by the waiting reset
   logic                flr_covered;
-  logic                covered_r;  // stage 1 of a covered write
+  logic                covered_r;  // stage 1 of a covered request
   logic [FLIGHT_W-1:0] covered_count_r;  // covered completions accepted
   logic [FLIGHT_W-1:0] covered_count_nxt;
   logic                drop_spare;
+  logic                held_r;  // stage 1 of a request held by rx through the reset
+  logic [        15:0] held_id_r;  // ID from before the reset
   logic [         1:0] chosen_r;  // granted at the egress, header not started
   logic [         1:0] chosen_nxt;
 
   assign flr_started = flr_wait_r && i_cpl_started && (flr_ahead_r == '0);
 
-  // A later Initiate FLR write, up to the cycle before the event of the first, is covered by the
-  // first reset. Its completion is held in the queue through that event and sent after the
-  // reset, so it starts no reset of its own.
-  assign flr_covered = init_flr_write && (flr_wait_r || init_flr_r);
+  // Every request after the Initiate FLR write, up to the cycle before its event, is covered by
+  // that reset. Its completion is held in the queue through the event and sent after the reset,
+  // and a covered Initiate FLR write starts no reset of its own.
+  assign behind_flr  = flr_wait_r || init_flr_r;
+  assign flr_covered = init_flr_write && behind_flr;
 
   // Only the event of this reset spares the covered completions. A link down or hot reset in the
   // same cycle drops them with the rest, because the host will not see them.
@@ -376,7 +384,7 @@ module tnb_cfg
   // A completion the egress granted before a drop is still sent unless the link went down, so it
   // stays in flight through the drop. The egress grants nothing in the event cycle.
   always_comb begin
-    covered_count_nxt = covered_count_r + FLIGHT_W'(flr_covered);
+    covered_count_nxt = covered_count_r + FLIGHT_W'(cpl_valid_nxt && behind_flr);
     in_flight_nxt     = in_flight_r + FLIGHT_W'(cpl_valid_nxt) - FLIGHT_W'(i_cpl_started);
     chosen_nxt        = chosen_r + 2'(i_cpl_chosen) - 2'(i_cpl_started);
     if (drop) begin
@@ -420,7 +428,15 @@ module tnb_cfg
 
   always_ff @(posedge i_clk) begin
     if (i_loc_valid) begin
-      covered_r <= flr_covered;
+      covered_r <= behind_flr;
+      held_r    <= i_loc_kept;
+    end
+  end
+
+  // Requests that rx held through the reset arrive after it, when the ID is already cleared
+  always_ff @(posedge i_clk) begin
+    if (drop_spare) begin
+      held_id_r <= o_cfg_state.id;
     end
   end
 
@@ -446,6 +462,7 @@ module tnb_cfg
       .i_rst_n            (i_rst_n),
       .i_drop             (drop),
       .i_drop_spare       (drop_spare),
+      .i_drop_link        (drop && i_fail_link),
       .i_hold             (i_func_reset),
       .i_push_next        (cpl_valid_nxt),
       .i_push             (cpl_valid_r),
@@ -466,6 +483,8 @@ module tnb_cfg
       .i_push_status      (status_r),
       .i_push_has_data    (has_data_r),
       .i_push_keep        (covered_r),
+      .i_push_fixed_id    (covered_r || held_r),
+      .i_push_id          (held_r ? held_id_r : o_cfg_state.id),
       .i_push_data        (read_data),
       .i_id               (o_cfg_state.id),
       .o_cpl_valid        (o_cpl_valid),
@@ -478,6 +497,7 @@ module tnb_cfg
       .o_msg_valid        (o_msg_valid),
       .o_msg_tlp          (o_msg_tlp),
       .i_msg_pop          (i_msg_pop),
+      .i_msg_chosen       (i_msg_chosen),
       .i_msg_started      (i_msg_started),
       .o_system_error_sent(system_error_sent)
   );
@@ -583,6 +603,25 @@ module tnb_cfg
 
   a_covered_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) covered_count_r <= in_flight_r);
+
+  // Held requests come only after the reset whose event spared the covered completions
+  logic sva_spared_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_spared_r <= 1'b0;
+    end else if (drop) begin
+      sva_spared_r <= drop_spare;
+    end
+  end
+
+  a_held_after_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loc_valid && i_loc_kept |-> sva_spared_r && !i_func_reset && !behind_flr);
+
+  a_held_is_configuration :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loc_valid && i_loc_kept |-> i_loc_req.op inside {LOC_CFG_READ, LOC_CFG_WRITE, LOC_REFUSE});
 
   a_reg_write_message_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reg_write_en[0] |-> message_dw(

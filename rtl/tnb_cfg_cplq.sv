@@ -6,6 +6,7 @@ module tnb_cfg_cplq
     input  logic                    i_rst_n,
     input  logic                    i_drop,               // own side failed in an event
     input  logic                    i_drop_spare,         // the drop keeps the covered entries
+    input  logic                    i_drop_link,          // the drop is a link down or hot reset
     input  logic                    i_hold,               // function reset, nothing is offered
     input  logic                    i_push_next,          // a push enters the stage before i_push
     input  logic                    i_push,
@@ -25,7 +26,9 @@ module tnb_cfg_cplq
     input  logic                    i_push_locked,
     input  logic     [         2:0] i_push_status,
     input  logic                    i_push_has_data,
-    input  logic                    i_push_keep,          // covered Initiate FLR write
+    input  logic                    i_push_keep,          // covered by a waiting Initiate FLR
+    input  logic                    i_push_fixed_id,      // sent with i_push_id, not the ID then
+    input  logic     [        15:0] i_push_id,
     input  logic     [        63:0] i_push_data,
     input  logic     [        15:0] i_id,
     output logic                    o_cpl_valid,
@@ -38,6 +41,7 @@ module tnb_cfg_cplq
     output logic                    o_msg_valid,
     output loc_tlp_t                o_msg_tlp,
     input  logic                    i_msg_pop,            // message taken by the egress
+    input  logic                    i_msg_chosen,         // granted to follow on the port
     input  logic                    i_msg_started,        // its header taken by TX
     output logic                    o_system_error_sent
 );
@@ -57,6 +61,8 @@ module tnb_cfg_cplq
     logic        has_data;
     logic        two_dw;
     logic        keep;
+    logic        fixed_id;
+    logic [15:0] completer_id;
     logic [63:0] data;
   } cpl_entry_t;
 
@@ -135,12 +141,8 @@ module tnb_cfg_cplq
     push_entry.two_dw        = (i_push_length == LENGTH_TWO);
     push_entry.data          = i_push_data;
     push_entry.keep          = i_push_keep;
-
-    // A kept completion has no data and carries the ID of the write, because the function
-    // reset clears the ID before the completion is sent.
-    if (i_push_keep) begin
-      push_entry.data = 64'(i_id);
-    end
+    push_entry.fixed_id      = i_push_fixed_id;
+    push_entry.completer_id  = i_push_id;
   end
 
   logic cpl_head_valid;
@@ -172,6 +174,7 @@ module tnb_cfg_cplq
   //
   // A kept entry waits hidden at the head until the drop of its reset. That drop spares it, so
   // the walk stops at it until the egress has taken it after the function reset, then goes on.
+  // It is sent with the ID it was pushed with, because the function reset clears the ID.
   logic [CPL_COUNT_W-1:0] drop_left_r;
   logic [CPL_COUNT_W-1:0] drop_left_nxt;
   logic                   drop_spare_r;
@@ -229,7 +232,7 @@ module tnb_cfg_cplq
     end
 
     cpl_dw1               = '0;
-    cpl_dw1.completer_id  = head_entry.keep ? head_entry.data[15:0] : i_id;
+    cpl_dw1.completer_id  = head_entry.fixed_id ? head_entry.completer_id : i_id;
     cpl_dw1.status        = head_entry.status;
     cpl_dw1.byte_count    = head_entry.byte_count;
 
@@ -266,7 +269,7 @@ module tnb_cfg_cplq
   // take pointer, and the start of its header frees the kind at the free pointer. A local error and
   // a correctable error from the tag tracker can be raised in one cycle, and the local one queues
   // first.
-  logic [   KIND_W-1:0] slot_r        [MSG_SLOTS];
+  logic [   KIND_W-1:0] slot_r                                                     [MSG_SLOTS];
   logic [   SLOT_W-1:0] write_ptr_r;
   logic [   SLOT_W-1:0] write_ptr_nxt;
   logic [   SLOT_W-1:0] take_ptr_r;
@@ -282,6 +285,8 @@ module tnb_cfg_cplq
   logic [   KIND_W-1:0] local_kind;
   logic [   KIND_W-1:0] msg_head_kind;
   logic [   KIND_W-1:0] started_kind;
+  logic [          1:0] msg_chosen_r;  // granted at the egress, header not started
+  logic [          1:0] msg_chosen_nxt;
 
   assign local_kind = i_raise_fatal ? KIND_FATAL : KIND_NONFATAL;
   assign msg_head_kind = slot_r[take_ptr_r];
@@ -299,8 +304,16 @@ module tnb_cfg_cplq
   assign push_local = (i_raise_fatal || i_raise_nonfatal) && open_kinds[local_kind];
   assign push_cor   = i_raise_cor && open_kinds[KIND_COR];
 
-  // A drop empties the queue. Messages the egress has taken and not started are dropped there, so
-  // no start will come for them.
+  // A drop empties the queue. Messages the egress has taken and not granted are dropped there, so
+  // no start will come for them. A granted one is still sent unless the link went down, so its
+  // slot and kind stay held until its header starts. The egress grants nothing in the drop cycle.
+  always_comb begin
+    msg_chosen_nxt = msg_chosen_r + 2'(i_msg_chosen) - 2'(i_msg_started);
+    if (i_drop && i_drop_link) begin
+      msg_chosen_nxt = '0;
+    end
+  end
+
   always_comb begin
     write_ptr_nxt = write_ptr_r + SLOT_W'(push_local) + SLOT_W'(push_cor);
     take_ptr_nxt  = take_ptr_r + SLOT_W'(i_msg_pop);
@@ -315,24 +328,30 @@ module tnb_cfg_cplq
     end
 
     if (i_drop) begin
-      write_ptr_nxt = '0;
-      take_ptr_nxt  = '0;
-      free_ptr_nxt  = '0;
+      write_ptr_nxt = free_ptr_nxt + SLOT_W'(msg_chosen_nxt);
+      take_ptr_nxt  = write_ptr_nxt;
       pending_nxt   = '0;
+      for (int k = 0; k < 2; k++) begin
+        if (2'(k) < msg_chosen_nxt) begin
+          pending_nxt[slot_r[free_ptr_nxt+SLOT_W'(k)]] = 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_ptr_r <= '0;
-      take_ptr_r  <= '0;
-      free_ptr_r  <= '0;
-      pending_r   <= '0;
+      write_ptr_r  <= '0;
+      take_ptr_r   <= '0;
+      free_ptr_r   <= '0;
+      pending_r    <= '0;
+      msg_chosen_r <= '0;
     end else begin
-      write_ptr_r <= write_ptr_nxt;
-      take_ptr_r  <= take_ptr_nxt;
-      free_ptr_r  <= free_ptr_nxt;
-      pending_r   <= pending_nxt;
+      write_ptr_r  <= write_ptr_nxt;
+      take_ptr_r   <= take_ptr_nxt;
+      free_ptr_r   <= free_ptr_nxt;
+      pending_r    <= pending_nxt;
+      msg_chosen_r <= msg_chosen_nxt;
     end
   end
 
@@ -393,9 +412,9 @@ module tnb_cfg_cplq
   a_spared_hidden_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold && head_spared |-> !o_cpl_valid);
 
-  a_kept_no_data :
+  a_kept_fixed_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push && i_push_keep |-> !i_push_has_data && i_push_status == CPL_SC);
+      i_push && i_push_keep |-> i_push_fixed_id);
 
   a_spare_only_on_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_spare |-> i_drop);
@@ -414,8 +433,15 @@ module tnb_cfg_cplq
       o_loc_release |-> (i_cpl_pop != drop_pop));
 
   a_drop_empties_messages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drop |=> !o_msg_valid && pending_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |=> !o_msg_valid && $countones(
+      pending_r
+  ) == 32'(msg_chosen_r));
+
+  a_no_msg_choice_at_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |-> !i_msg_chosen);
+
+  a_drop_link_with_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_link |-> i_drop);
 
   // Slots in use, from the free pointer to the write pointer, and messages not yet taken
   logic [SLOT_W-1:0] sva_held;
@@ -430,6 +456,14 @@ module tnb_cfg_cplq
   a_msg_started_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_msg_started |-> sva_held != sva_waiting);
+
+  // Only a message the egress has taken can be granted, and only a granted one can start
+  a_msg_chosen_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(msg_chosen_r) <= 32'(SLOT_W'(sva_held - sva_waiting)));
+
+  a_msg_started_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_started |-> msg_chosen_r != '0);
 
   a_msg_one_local_raise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_raise_fatal && i_raise_nonfatal));

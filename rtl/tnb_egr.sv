@@ -477,15 +477,19 @@ module tnb_egr
   end
 
   // CHOSEN TLP DROPPED ON A STALL
-  // A read piece or local completion discarded on a stall never starts, so its start is reported
-  // once after the event, in a cycle without a real start. This runs the tag timer of the read and
-  // takes the completion out of the count the configuration space keeps in flight.
+  // A read piece, local completion or error message discarded on a stall never starts, so its
+  // start is reported once after the event, in a cycle without a real start. This runs the tag
+  // timer of the read and takes the completion or message out of the counts the configuration
+  // space keeps of TLPs granted and not started. Forwarded completions and MSI-X writes need none,
+  // because the failed side's emission and message block drop theirs at the event.
   logic             stall_hold_r;  // the TLP on the port at a stall has not ended
   logic             chosen_dropped;
   logic             read_owed_r;
   logic             read_owed_nxt;
   logic             cpl_owed_r;
   logic             cpl_owed_nxt;
+  logic             msg_owed_r;
+  logic             msg_owed_nxt;
   logic [TAG_W-1:0] chosen_tag_r;
 
   assign chosen_dropped = stall_fail && tx_chosen_dropped;
@@ -495,6 +499,8 @@ module tnb_egr
         (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_READ)));
     cpl_owed_nxt = (cpl_owed_r && started) ||
         (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_COMPLETION)));
+    msg_owed_nxt = (msg_owed_r && started) ||
+        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_MESSAGE)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -502,9 +508,11 @@ module tnb_egr
       stall_hold_r <= 1'b0;
       read_owed_r  <= 1'b0;
       cpl_owed_r   <= 1'b0;
+      msg_owed_r   <= 1'b0;
     end else begin
       read_owed_r <= read_owed_nxt;
       cpl_owed_r  <= cpl_owed_nxt;
+      msg_owed_r  <= msg_owed_nxt;
       if (stall_fail) begin
         stall_hold_r <= 1'b1;
       end else if (link_cut || !o_tx_tvalid) begin
@@ -527,7 +535,9 @@ module tnb_egr
   assign o_np_started_tag = started ? o_tx_tdata[TAG_LSB+:TAG_W] : chosen_tag_r;
   assign o_fcpl_started = started && (started_source == SOURCE_W'(SRC_FORWARDED));
   assign o_fcpl_chosen = grant[SRC_FORWARDED];
-  assign o_msg_started = started && (started_source == SOURCE_W'(SRC_MESSAGE));
+  assign o_msg_chosen = grant[SRC_MESSAGE];
+  assign o_msg_started = (started && (started_source == SOURCE_W'(SRC_MESSAGE))) ||
+      (msg_owed_r && !started);
   assign o_cpl_chosen = grant[SRC_COMPLETION];
   assign o_cpl_started = (started && (started_source == SOURCE_W'(SRC_COMPLETION))) ||
       (cpl_owed_r && !started);
@@ -618,7 +628,7 @@ module tnb_egr
 
   a_msg_started_is_message :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_msg_started |-> sva_dw0.kind[4:3] == TYPE_MSG_HI);
+      o_msg_started && started |-> sva_dw0.kind[4:3] == TYPE_MSG_HI);
 
   a_p_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_pop |-> i_p_valid);
@@ -682,11 +692,13 @@ module tnb_egr
       chosen_discard |-> grant == '0 ##1 grant == '0);
 
   a_owed_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({read_owed_r, cpl_owed_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {read_owed_r, cpl_owed_r, msg_owed_r}
+  ));
 
   a_owed_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read_owed_r || cpl_owed_r) && !started |=> !read_owed_r && !cpl_owed_r);
+      (read_owed_r || cpl_owed_r || msg_owed_r) && !started |=> !read_owed_r && !cpl_owed_r && !msg_owed_r);
 
   a_chosen_dropped_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_dropped |-> i_func_reset);

@@ -10,6 +10,8 @@ module tnb_rx
     input logic i_rst_n,
     input logic i_func_reset,  // own side in function reset
     input logic i_link_reset,  // own link down or in hot reset
+    input logic i_init_flr,  // a function reset of an Initiate FLR begins in the next cycle
+    input logic i_fail,  // own side failed in an event
     input logic i_contained,
     input logic i_epoch,  // containment epoch advances
     input logic [DATA_W-1:0] i_rx_tdata,
@@ -58,6 +60,7 @@ module tnb_rx
     output logic o_cpl_abort,
     output logic o_loc_valid,
     output loc_req_t o_loc_req,
+    output logic o_loc_kept,  // held through the reset of an Initiate FLR
     input logic i_loc_release,
     output logic o_drop,  // posted write dropped by containment
     output logic o_cont_hdr_valid,  // TLP handled at ingress by containment
@@ -70,15 +73,39 @@ module tnb_rx
   localparam int PLD_DW_W = 64;  // payload DW0 and DW1, carried with the header
   localparam int UNSEEN_TLPS = 2;  // headers taken before the reserve counts them
   localparam int RESERVE_W = 8;
+  localparam int HELD_SLOTS = 5;  // one per stage, S0 to S4
+  localparam int HELD_W = $clog2(HELD_SLOTS + 1);
 
   function automatic logic is_cfg_write(input logic [2:0] fmt, input logic [4:0] kind);
     return (fmt == FMT_3DW_DATA) && (kind == TYPE_CFG0);
+  endfunction
+
+  // Every well-formed configuration request uses a grant
+  function automatic logic is_cfg_request(input logic [2:0] fmt, input logic [4:0] kind);
+    return (fmt inside {FMT_3DW, FMT_3DW_DATA}) && (kind inside {TYPE_CFG0, TYPE_CFG1});
   endfunction
 
   // STAGE REGISTERS
   logic tready_r;
   logic tready_nxt;
   logic flush;  // function reset, every TLP in the pipeline is discarded
+
+  // Held configuration requests
+  logic flr_reset_r;  // this reset comes from an Initiate FLR
+  logic capture;
+  logic [HELD_SLOTS-1:0] held_valid_r;
+  logic [HELD_SLOTS-1:0] held_valid_nxt;
+  logic [HELD_SLOTS-1:0] stage_valid;
+  tlp_hdr_t stage_hdr[HELD_SLOTS];
+  tlp_dw0_t stage_dw0[HELD_SLOTS];
+  tlp_hdr_t held_hdr_r[HELD_SLOTS];
+  logic replay;
+  logic [HELD_SLOTS-1:0] replay_slot;
+  tlp_hdr_t replay_hdr;
+  tlp_dw0_t replay_dw0;
+  logic [HELD_W-1:0] held_count;
+  logic [HELD_W-1:0] replayed_r;  // replayed requests not yet out of S4
+  logic [HELD_W-1:0] replayed_nxt;
 
   logic s0_valid_r;
   logic s0_valid_nxt;
@@ -147,6 +174,7 @@ module tnb_rx
   logic s2_blocked;
   logic s2_cfg_write;
   logic s2_traffic;
+  tlp_hdr_t s2_hdr;
   logic s3_valid;
   logic s3_blocked;
   logic s3_traffic;
@@ -163,7 +191,7 @@ module tnb_rx
   assign s0_cfg_write = is_cfg_write(s0_dw0.fmt, s0_dw0.kind);
 
   assign hold = (s1_valid_r && s1_cfg_write_r) || (s2_valid && s2_cfg_write) ||
-      (s3_valid && s3_cfg_write) || (s4_valid && s4_cfg_write);
+      (s3_valid && s3_cfg_write) || (s4_valid && s4_cfg_write) || replay;
   assign s0_advance = s0_valid_r && !hold && !flush && (s0_last_r || take_first);
   assign s0_valid_nxt = !flush && (take_header || (s0_valid_r && !s0_advance));
 
@@ -196,8 +224,8 @@ module tnb_rx
       s1_valid_r   <= 1'b0;
       s1_blocked_r <= 1'b0;
     end else begin
-      s1_valid_r   <= s0_advance;
-      s1_blocked_r <= s0_blocked_r || i_epoch;
+      s1_valid_r   <= s0_advance || replay;
+      s1_blocked_r <= (s0_blocked_r && !replay) || i_epoch;
     end
   end
 
@@ -209,6 +237,12 @@ module tnb_rx
       s1_has_pld_r <= !s0_last_r;
       s1_length_error_r <= s0_last_r ? (s0_checked_r && s0_beats_r != '0) : beat_error;
       s1_cfg_write_r <= s0_cfg_write;
+    end else if (replay) begin
+      s1_hdr_r <= replay_hdr;
+      s1_data_r <= '0;
+      s1_has_pld_r <= 1'b0;
+      s1_length_error_r <= 1'b0;
+      s1_cfg_write_r <= is_cfg_write(replay_dw0.fmt, replay_dw0.kind);
     end
   end
 
@@ -273,6 +307,7 @@ module tnb_rx
       .o_s2_blocked       (s2_blocked),
       .o_s2_cfg_write     (s2_cfg_write),
       .o_s2_traffic       (s2_traffic),
+      .o_s2_hdr           (s2_hdr),
       .o_valid            (s3_valid),
       .o_blocked          (s3_blocked),
       .o_traffic          (s3_traffic),
@@ -312,6 +347,7 @@ module tnb_rx
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_func_reset        (i_func_reset),
+      .i_held              (held_count),
       .i_epoch             (i_epoch),
       .i_mps               (i_cfg_state.mps),
       .i_all_ones          (i_all_ones),
@@ -385,6 +421,99 @@ module tnb_rx
       .o_cont_drop         (cont_drop)
   );
 
+  // HELD CONFIGURATION REQUESTS
+  // A function reset of an Initiate FLR keeps the configuration requests in S0 to S4, one slot
+  // per stage with S4 in slot 0, and replays them into S1 oldest first once it ends. Each keeps
+  // the grant it used, and cfg answers it with the ID from before the reset. A replayed write
+  // comes without its payload, which cfg does not need because it applies no held write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flr_reset_r <= 1'b0;
+    end else begin
+      flr_reset_r <= i_init_flr;
+    end
+  end
+
+  // A link down or hot reset in the same cycle leaves nothing to answer
+  assign capture = flr_reset_r && i_func_reset && !i_link_reset;
+
+  assign stage_hdr[0] = o_loc_req.hdr;
+  assign stage_hdr[1] = s3_hdr;
+  assign stage_hdr[2] = s2_hdr;
+  assign stage_hdr[3] = s1_hdr_r;
+  assign stage_hdr[4] = s0_hdr_r;
+
+  always_comb begin
+    for (int h = 0; h < HELD_SLOTS; h++) begin
+      stage_dw0[h] = stage_hdr[h][0];
+    end
+    stage_valid[0] = s4_valid && is_cfg_request(stage_dw0[0].fmt, stage_dw0[0].kind);
+    stage_valid[1] = s3_valid && is_cfg_request(stage_dw0[1].fmt, stage_dw0[1].kind);
+    stage_valid[2] = s2_valid && is_cfg_request(stage_dw0[2].fmt, stage_dw0[2].kind);
+    stage_valid[3] = s1_valid_r && is_cfg_request(stage_dw0[3].fmt, stage_dw0[3].kind);
+    stage_valid[4] = s0_valid_r && is_cfg_request(stage_dw0[4].fmt, stage_dw0[4].kind);
+  end
+
+  assign replay = !i_func_reset && (held_valid_r != '0);
+  assign replay_slot = held_valid_r & (~held_valid_r + 1'b1);
+
+  always_comb begin
+    replay_hdr = '0;
+    for (int h = 0; h < HELD_SLOTS; h++) begin
+      if (replay_slot[h]) begin
+        replay_hdr = held_hdr_r[h];
+      end
+    end
+  end
+
+  assign replay_dw0 = replay_hdr[0];
+
+  // Another event of the own side drops the held requests, as cfg drops their answers
+  always_comb begin
+    held_valid_nxt = held_valid_r & ~(replay ? replay_slot : '0);
+    if (capture) begin
+      held_valid_nxt = stage_valid;
+    end else if (i_link_reset || i_fail) begin
+      held_valid_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= '0;
+    end else begin
+      held_valid_r <= held_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      held_hdr_r <= stage_hdr;
+    end
+  end
+
+  always_comb begin
+    held_count = '0;
+    for (int h = 0; h < HELD_SLOTS; h++) begin
+      held_count = held_count + HELD_W'(held_valid_nxt[h]);
+    end
+  end
+
+  // The pipeline is in order and starts empty after the reset, so the replayed requests are the
+  // first local outputs that follow it
+  assign replayed_nxt = flush ? '0 :
+      replayed_r + HELD_W'(replay) - HELD_W'(o_loc_valid && (replayed_r != '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replayed_r <= '0;
+    end else begin
+      replayed_r <= replayed_nxt;
+    end
+  end
+
+  assign o_loc_kept = o_loc_valid && (replayed_r != '0);
+
   // CONTAINMENT
   // From S2 on only window and peer TLPs count, so that configuration and BAR0 accesses while
   // contained, CONT_STATUS reads among them, do not hold the flush open.
@@ -410,7 +539,10 @@ module tnb_rx
 
   assign hold_nxt = (s0_advance && s0_cfg_write) || (s1_valid_r && s1_cfg_write_r) ||
       (s2_valid && s2_cfg_write) || (s3_valid && s3_cfg_write) ||
-      (s4_valid && !s4_out && s4_cfg_write);
+      (s4_valid && !s4_out && s4_cfg_write) || (held_valid_nxt != '0) ||
+      (replay && is_cfg_write(
+      replay_dw0.fmt, replay_dw0.kind
+  ));
 
   // A header in S0 behind a configuration write cannot advance, so no beat may follow it
   assign tready_nxt = room && !(hold_nxt && s0_valid_nxt);
@@ -431,7 +563,7 @@ module tnb_rx
   // The RX tkeep is ignored because the Length gives the payload size
   logic unused_bits;
 
-  assign unused_bits = ^{i_rx_tkeep, SIDE, s0_dw0};
+  assign unused_bits = ^{i_rx_tkeep, SIDE, s0_dw0, replay_dw0, stage_dw0[0], stage_dw0[1], stage_dw0[2], stage_dw0[3], stage_dw0[4]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -447,7 +579,7 @@ module tnb_rx
       tlps_in_r  <= '0;
       tlps_out_r <= '0;
     end else begin
-      tlps_in_r  <= tlps_in_r + 8'(take_header);
+      tlps_in_r  <= tlps_in_r + 8'(take_header) + 8'(replay);
       tlps_out_r <= tlps_out_r + tlps_done;
     end
   end

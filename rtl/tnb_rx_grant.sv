@@ -5,6 +5,7 @@ module tnb_rx_grant
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_func_reset,          // own side in function reset
+    input  logic [       2:0] i_held,                // requests held through it, still granted
     input  logic [       2:0] i_mps,                 // own side's MPS code
     input  logic              i_all_ones,            // own side's CONT_CTRL.ALL_ONES
     input  logic              i_classified,          // a non-posted TLP leaves S4
@@ -53,10 +54,11 @@ module tnb_rx_grant
 
   // A function reset discards every TLP in the pipeline and the controller forgets its
   // unused grants, so each unclassified grant hands back both of its entries. ord and cfg
-  // keep returning the entries they drop, so the counts themselves are not reset.
+  // keep returning the entries they drop, so the counts themselves are not reset. The
+  // requests held through the reset of an Initiate FLR keep theirs.
   logic [GRANT_W-1:0] taken_back;
 
-  assign taken_back = i_func_reset ? unclassified_r : '0;
+  assign taken_back = i_func_reset ? (unclassified_r - GRANT_W'(i_held)) : '0;
 
   assign np_free_nxt = np_free_r - NP_FREE_W'(give) + NP_FREE_W'(i_np_release) +
       NP_FREE_W'(np_return) + NP_FREE_W'(taken_back);
@@ -95,10 +97,18 @@ module tnb_rx_grant
   // starts again from zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_func_reset) begin
-      total_r        <= '0;
-      unclassified_r <= '0;
+      total_r <= '0;
     end else begin
-      total_r        <= total_nxt;
+      total_r <= total_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unclassified_r <= '0;
+    end else if (i_func_reset) begin
+      unclassified_r <= GRANT_W'(i_held);
+    end else begin
       unclassified_r <= unclassified_nxt;
     end
   end
@@ -178,7 +188,14 @@ module tnb_rx_grant
 
   a_func_reset_clears_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_func_reset |=> total_r == '0 && unclassified_r == '0 && !grant_r);
+      i_func_reset |=> total_r == '0 && unclassified_r == GRANT_W'($past(
+      i_held
+  )) && !grant_r);
+
+  // Held requests are counted among the unclassified grants they used
+  a_held_were_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_func_reset |-> GRANT_W'(i_held) <= unclassified_r);
 
   // Every free or reserved entry is counted once, so the take-back cannot overflow
   a_take_back_in_range :

@@ -5,6 +5,7 @@ module tnb_rx_output
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_reset,  // own side in function reset
+    input logic [2:0] i_held,  // requests held through the reset, with their grants
     input logic i_epoch,
     input logic [2:0] i_mps,  // own side's MPS code
     input logic i_all_ones,
@@ -306,6 +307,7 @@ module tnb_rx_output
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_func_reset        (i_func_reset),
+      .i_held              (i_held),
       .i_mps               (i_mps),
       .i_all_ones          (i_all_ones),
       .i_classified        (s4_out && s4_np_type_r),

@@ -36,6 +36,7 @@ module tnb_rx_route
     output logic o_s2_blocked,
     output logic o_s2_cfg_write,
     output logic o_s2_traffic,  // window or peer TLP
+    output tlp_hdr_t o_s2_hdr,
     output logic o_valid,  // S3
     output logic o_blocked,
     output logic o_traffic,
@@ -347,6 +348,7 @@ module tnb_rx_route
   assign o_s2_blocked = s2_blocked_r;
   assign o_s2_cfg_write = s2_cfg_write_r;
   assign o_s2_traffic = s2_window_r || s2_peer_r;
+  assign o_s2_hdr = s2_hdr_r;
 
   assign o_valid = s3_valid_r;
   assign o_blocked = s3_blocked_r;

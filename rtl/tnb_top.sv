@@ -211,6 +211,7 @@ module tnb_top
   // SIDE A LOCAL
   logic a_loc_valid;
   loc_req_t a_loc_req;
+  logic a_loc_kept;
   logic a_loc_release;
   logic a_cpl_valid;
   loc_tlp_t a_cpl_tlp;
@@ -218,6 +219,7 @@ module tnb_top
   logic a_msg_valid;
   loc_tlp_t a_msg_tlp;
   logic a_msg_pop;
+  logic a_msg_chosen;
   logic a_msg_started;
   logic [TIMEOUT_US_W-1:0] a_timeout_us;
   logic a_all_ones;
@@ -234,6 +236,7 @@ module tnb_top
   // SIDE B LOCAL
   logic b_loc_valid;
   loc_req_t b_loc_req;
+  logic b_loc_kept;
   logic b_loc_release;
   logic b_cpl_valid;
   loc_tlp_t b_cpl_tlp;
@@ -241,6 +244,7 @@ module tnb_top
   logic b_msg_valid;
   loc_tlp_t b_msg_tlp;
   logic b_msg_pop;
+  logic b_msg_chosen;
   logic b_msg_started;
   logic [TIMEOUT_US_W-1:0] b_timeout_us;
   logic b_all_ones;
@@ -439,9 +443,12 @@ module tnb_top
       .o_cpl_abort         (a_rxcpl_abort),
       .o_loc_valid         (a_loc_valid),
       .o_loc_req           (a_loc_req),
+      .o_loc_kept          (a_loc_kept),
       .i_loc_release       (a_loc_release),
       .i_func_reset        (a_func_reset),
       .i_link_reset        (a_link_reset),
+      .i_init_flr          (a_init_flr),
+      .i_fail              (cont_fail[0]),
       .i_contained         (cont_contained),
       .i_epoch             (cont_epoch),
       .o_drop              (a_drop_rx),
@@ -524,9 +531,12 @@ module tnb_top
       .o_cpl_abort         (b_rxcpl_abort),
       .o_loc_valid         (b_loc_valid),
       .o_loc_req           (b_loc_req),
+      .o_loc_kept          (b_loc_kept),
       .i_loc_release       (b_loc_release),
       .i_func_reset        (b_func_reset),
       .i_link_reset        (b_link_reset),
+      .i_init_flr          (b_init_flr),
+      .i_fail              (cont_fail[1]),
       .i_contained         (cont_contained),
       .i_epoch             (cont_epoch),
       .o_drop              (b_drop_rx),
@@ -755,6 +765,7 @@ module tnb_top
       .i_rst_n           (i_rst_n),
       .i_loc_valid       (a_loc_valid),
       .i_loc_req         (a_loc_req),
+      .i_loc_kept        (a_loc_kept),
       .o_loc_release     (a_loc_release),
       .i_unexp_valid     (ba_unexp_valid),
       .i_unexp_hdr       (ba_unexp_hdr),
@@ -767,6 +778,7 @@ module tnb_top
       .o_msg_valid       (a_msg_valid),
       .o_msg_tlp         (a_msg_tlp),
       .i_msg_pop         (a_msg_pop),
+      .i_msg_chosen      (a_msg_chosen),
       .i_msg_started     (a_msg_started),
       .i_func_reset      (a_func_reset),
       .i_event           (cont_event),
@@ -801,6 +813,7 @@ module tnb_top
       .i_rst_n           (i_rst_n),
       .i_loc_valid       (b_loc_valid),
       .i_loc_req         (b_loc_req),
+      .i_loc_kept        (b_loc_kept),
       .o_loc_release     (b_loc_release),
       .i_unexp_valid     (ab_unexp_valid),
       .i_unexp_hdr       (ab_unexp_hdr),
@@ -813,6 +826,7 @@ module tnb_top
       .o_msg_valid       (b_msg_valid),
       .o_msg_tlp         (b_msg_tlp),
       .i_msg_pop         (b_msg_pop),
+      .i_msg_chosen      (b_msg_chosen),
       .i_msg_started     (b_msg_started),
       .i_func_reset      (b_func_reset),
       .i_event           (cont_event),
@@ -892,6 +906,7 @@ module tnb_top
       .i_msg_valid       (a_msg_valid),
       .i_msg_tlp         (a_msg_tlp),
       .o_msg_pop         (a_msg_pop),
+      .o_msg_chosen      (a_msg_chosen),
       .o_msg_started     (a_msg_started),
       .i_link_reset      (a_link_reset),
       .i_func_reset      (a_func_reset),
@@ -973,6 +988,7 @@ module tnb_top
       .i_msg_valid       (b_msg_valid),
       .i_msg_tlp         (b_msg_tlp),
       .o_msg_pop         (b_msg_pop),
+      .o_msg_chosen      (b_msg_chosen),
       .o_msg_started     (b_msg_started),
       .i_link_reset      (b_link_reset),
       .i_func_reset      (b_func_reset),
