@@ -101,7 +101,8 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - `test_cont_races.test_link_down_at_completion_grant` fails. With the far link dropped three cycles before the cycle in which a read's answer starts on an idle TX, the answer carries real data and starts one cycle after the event's boundary, with no TLP on the port at the boundary that it could have been chosen to follow. Containment (Events) gives such a read one synthesized response. The test reads "chosen to follow the TLP on the port" as needing a TLP on the port, so an answer chosen ahead of an empty port counts as built after the event.
 - `test_cont_corners.test_config_read_around_initiate_flr_completion` fails. A configuration read taken behind an Initiate Function Level Reset write from ten to seven cycles before that write's completion starts is answered in the next cycle, before the reset, and one taken from six cycles before to one after gets no completion. Containment (Events) completes every configuration request behind the write once, after the reset has ended, with the Completer ID from before it. The BAR0 write sweep over the same window passes.
 - While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The scoreboard lets only the first TLP after an event's boundary be one from before the event, so a test that holds a TX across an event with such TLPs would report the second one. No test run so far does this.
-- `test_cont_corners.test_second_initiate_flr_around_first_completion` fails. A second Initiate Function Level Reset write whose header is taken on RX from three cycles before to one cycle after the first one's completion starts is still in the receive pipeline when the reset begins, and the reset discards it, so the host gets no completion for it. The specification covers it like a write taken earlier (completed after the reset). Passing such a write through the reset needs changes in rx (a header held across the reset whose payload beat comes after it), cfg and its completion queue, which were not made.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout has not been run.
+- The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The tests that cross this window send Initiate FLR writes only.
+- For an Initiate FLR the controller model keeps the non-posted TLPs that its host queued on grants received before the reset and sends them after it, which the specification does not allow (Reset). With configuration reads queued across the reset, a probe saw the model count more than 32 unused grants. No test in `make test` queues requests across an Initiate FLR reset.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR, the configuration requests held through its reset and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout has not been run.
 - `.ci/run` takes about 18 minutes here (1,099 s for the six checks), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes.
