@@ -749,7 +749,7 @@ On every event:
 Requests behind an Initiate Function Level Reset are the TLPs taken on RX X after the configuration write that set Initiate Function Level Reset and before the function reset it starts. The last of them can be taken in the cycle after that write's completion starts on TX X, because RX X ready is low from the next cycle on. They are handled as follows:
 
 - Every configuration request among them is completed after the reset has ended, in the order received and with the Completer ID that side X had before the reset. A second Initiate Function Level Reset write is one of them, so it starts no reset of its own.
-- A BAR0 read or a refused non-posted request among them is completed the same way if it had reached the local completion queue when the reset began, and is otherwise discarded without a response. A host should therefore not send one behind an Initiate Function Level Reset write.
+- A BAR0 read or a refused non-posted request among them is completed the same way if it had left the receive pipeline before the reset began, and is otherwise discarded without a response. A host should therefore not send one behind an Initiate Function Level Reset write.
 - None of these completions is sent before the reset has ended.
 - Nothing that such a request does outlasts the reset. A configuration write or BAR0 write is applied before the reset begins or not at all, and a configuration read returns the register either as it was before the reset or as the reset left it. Only errors of requests handled before the reset are logged, and the reset clears that log.
 - A configuration request still in the receive pipeline when the reset begins is held there without its payload and is handled after the reset, ahead of any TLP taken after it. Its Length is not checked against its beats.
