@@ -269,7 +269,7 @@ module tnb_cfg_cplq
   // take pointer, and the start of its header frees the kind at the free pointer. A local error and
   // a correctable error from the tag tracker can be raised in one cycle, and the local one queues
   // first.
-  logic [   KIND_W-1:0] slot_r                                                     [MSG_SLOTS];
+  logic [   KIND_W-1:0] slot_r         [MSG_SLOTS];
   logic [   SLOT_W-1:0] write_ptr_r;
   logic [   SLOT_W-1:0] write_ptr_nxt;
   logic [   SLOT_W-1:0] take_ptr_r;
@@ -285,7 +285,7 @@ module tnb_cfg_cplq
   logic [   KIND_W-1:0] local_kind;
   logic [   KIND_W-1:0] msg_head_kind;
   logic [   KIND_W-1:0] started_kind;
-  logic [          1:0] msg_chosen_r;  // granted at the egress, header not started
+  logic [          1:0] msg_chosen_r;
   logic [          1:0] msg_chosen_nxt;
 
   assign local_kind = i_raise_fatal ? KIND_FATAL : KIND_NONFATAL;
