@@ -103,6 +103,7 @@ module tnb_rx
   logic [HELD_SLOTS-1:0] replay_slot;
   tlp_hdr_t replay_hdr;
   tlp_dw0_t replay_dw0;
+  logic replay_cfg_write;
   logic [HELD_W-1:0] held_count;
   logic [HELD_W-1:0] replayed_r;  // replayed requests not yet out of S4
   logic [HELD_W-1:0] replayed_nxt;
@@ -242,7 +243,7 @@ module tnb_rx
       s1_data_r <= '0;
       s1_has_pld_r <= 1'b0;
       s1_length_error_r <= 1'b0;
-      s1_cfg_write_r <= is_cfg_write(replay_dw0.fmt, replay_dw0.kind);
+      s1_cfg_write_r <= replay_cfg_write;
     end
   end
 
@@ -467,6 +468,7 @@ module tnb_rx
   end
 
   assign replay_dw0 = replay_hdr[0];
+  assign replay_cfg_write = is_cfg_write(replay_dw0.fmt, replay_dw0.kind);
 
   // Another event of the own side drops the held requests, as cfg drops their answers
   always_comb begin
@@ -540,9 +542,7 @@ module tnb_rx
   assign hold_nxt = (s0_advance && s0_cfg_write) || (s1_valid_r && s1_cfg_write_r) ||
       (s2_valid && s2_cfg_write) || (s3_valid && s3_cfg_write) ||
       (s4_valid && !s4_out && s4_cfg_write) || (held_valid_nxt != '0) ||
-      (replay && is_cfg_write(
-      replay_dw0.fmt, replay_dw0.kind
-  ));
+      (replay && replay_cfg_write);
 
   // A header in S0 behind a configuration write cannot advance, so no beat may follow it
   assign tready_nxt = room && !(hold_nxt && s0_valid_nxt);
@@ -563,7 +563,17 @@ module tnb_rx
   // The RX tkeep is ignored because the Length gives the payload size
   logic unused_bits;
 
-  assign unused_bits = ^{i_rx_tkeep, SIDE, s0_dw0, replay_dw0, stage_dw0[0], stage_dw0[1], stage_dw0[2], stage_dw0[3], stage_dw0[4]};
+  assign unused_bits = ^{
+      i_rx_tkeep,
+      SIDE,
+      s0_dw0,
+      replay_dw0,
+      stage_dw0[0],
+      stage_dw0[1],
+      stage_dw0[2],
+      stage_dw0[3],
+      stage_dw0[4]
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -658,6 +668,20 @@ module tnb_rx
       i_epoch |=> (!s0_valid_r || s0_blocked_r) && (!s1_valid_r || s1_blocked_r) &&
                   (!s2_valid || s2_blocked) && (!s3_valid || s3_blocked) &&
                   (!s4_valid || s4_blocked));
+
+  // Held configuration requests
+  a_flr_reset_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flr_reset_r |-> i_func_reset);
+
+  // While replaying, S1 to S4 hold only replayed requests
+  a_held_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay |-> !s0_advance && in_flight == STAGE_CNT_W'(s0_valid_r) + STAGE_CNT_W'(replayed_r));
+
+  a_kept_is_configuration :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loc_kept |-> is_cfg_request(
+      stage_dw0[0].fmt, stage_dw0[0].kind
+  ));
 
   a_idle_means_nothing_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
