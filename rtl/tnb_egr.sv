@@ -56,6 +56,7 @@ module tnb_egr
     input  logic                        i_msg_valid,
     input  loc_tlp_t                    i_msg_tlp,
     output logic                        o_msg_pop,
+    output logic                        o_msg_chosen,
     output logic                        o_msg_started,
     input  logic                        i_msix_valid,
     input  loc_tlp_t                    i_msix_tlp,
