@@ -1,3 +1,4 @@
+dv/formal/tnb_track_props.sv
 dv/formal/tnb_fifo_props.sv
 dv/formal/tnb_ord_queue_props.sv
 dv/formal/tnb_ord_props.sv

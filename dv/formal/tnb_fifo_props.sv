@@ -16,66 +16,40 @@ module tnb_fifo_props #(
     input logic [COUNT_W-1:0] i_free
 );
 
-  // TRACK CHOICE
-  // The prover picks the tracked push. Simulation tracks the next push whenever it is free.
-  logic pick;
-
-`ifdef FORMAL
-  (* anyseq *) logic pick_any;
-  assign pick = pick_any;
-`else
-  assign pick = 1'b1;
-`endif
-
-  // REFERENCE COUNT
-  logic [COUNT_W-1:0] held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
-    end
-  end
-
   // TRACKED ITEM
-  // ahead_r counts the items that leave before the tracked one
-  logic               tracked_r;
-  logic [  WIDTH-1:0] tracked_data_r;
-  logic [COUNT_W-1:0] ahead_r;
-  logic               start;
+  logic [COUNT_W-1:0] held;
+  logic               tracked;
+  logic [  WIDTH-1:0] tracked_data;
+  logic [COUNT_W-1:0] ahead;
+  logic               at_head;
   logic               leaves;
 
-  assign start  = i_push && pick && !tracked_r;
-  assign leaves = tracked_r && i_pop && (ahead_r == '0);
+  tnb_track_props #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_push),
+      .i_data   (i_data),
+      .i_pop    (i_pop),
+      .o_held   (held),
+      .o_start  (),
+      .o_tracked(tracked),
+      .o_data   (tracked_data),
+      .o_ahead  (ahead),
+      .o_at_head(at_head)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tracked_r <= 1'b0;
-      ahead_r   <= '0;
-    end else if (start) begin
-      tracked_r <= 1'b1;
-      ahead_r   <= held_r - COUNT_W'(i_pop);
-    end else if (leaves) begin
-      tracked_r <= 1'b0;
-    end else if (tracked_r && i_pop) begin
-      ahead_r <= ahead_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start) begin
-      tracked_data_r <= i_data;
-    end
-  end
+  assign leaves = at_head && i_pop;
 
   // INPUT RULES
   // A push into a full FIFO needs a pop in the same cycle, and a pop needs an entry
   logic push_legal;
   logic pop_legal;
 
-  assign push_legal = !i_push || (held_r != COUNT_W'(DEPTH)) || i_pop;
-  assign pop_legal  = !i_pop || (held_r != '0);
+  assign push_legal = !i_push || (held != COUNT_W'(DEPTH)) || i_pop;
+  assign pop_legal  = !i_pop || (held != '0);
 
 `ifdef FORMAL
   // Proofs start in reset
@@ -100,11 +74,11 @@ module tnb_fifo_props #(
 
   always_comb begin
     if (i_rst_n) begin
-      p_count : assert (i_count == held_r && i_free == COUNT_W'(DEPTH) - held_r);
-      p_valid : assert (i_valid == (held_r != '0));
-      p_full : assert (i_full == (held_r == COUNT_W'(DEPTH)));
-      p_tracked_order : assert (!leaves || i_head == tracked_data_r);
-      p_tracked_inside : assert (!tracked_r || ahead_r < held_r);
+      p_count : assert (i_count == held && i_free == COUNT_W'(DEPTH) - held);
+      p_valid : assert (i_valid == (held != '0));
+      p_full : assert (i_full == (held == COUNT_W'(DEPTH)));
+      p_tracked_order : assert (!leaves || i_head == tracked_data);
+      p_tracked_inside : assert (!tracked || ahead < held);
     end
   end
 `else
@@ -116,19 +90,19 @@ module tnb_fifo_props #(
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_count == held_r && i_free == COUNT_W'(DEPTH) - held_r);
+    i_count == held && i_free == COUNT_W'(DEPTH) - held);
 
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid == (held_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid == (held != '0));
 
   a_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_full == (held_r == COUNT_W'(DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_full == (held == COUNT_W'(DEPTH)));
 
   a_tracked_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves |-> i_head == tracked_data_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves |-> i_head == tracked_data);
 
   a_tracked_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracked_r |-> ahead_r < held_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracked |-> ahead < held);
 `endif
 
 endmodule

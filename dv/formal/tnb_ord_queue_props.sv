@@ -27,43 +27,39 @@ module tnb_ord_queue_props
 
   localparam int HALF = 2 ** (ARRIVAL_W - 1);
 
-  // TRACK CHOICE
-  logic pick;
-
-`ifdef FORMAL
-  (* anyseq *) logic pick_any;
-  assign pick = pick_any;
-`else
-  assign pick = 1'b1;
-`endif
-
-  // REFERENCE COUNT
-  logic [COUNT_W-1:0] held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
-    end
-  end
-
   // TRACKED ENTRY
   // steps_r counts the retire pointer steps still needed before the entry may be shown. A stamp
   // up to 63 numbers behind the pointer is already passed.
+  logic [  COUNT_W-1:0] held;
+  logic                 start;
+  logic                 tracked;
+  logic [    WIDTH-1:0] tracked_data;
+  logic [  COUNT_W-1:0] ahead;
+  logic                 at_head;
+
+  tnb_track_props #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_push),
+      .i_data   (i_data),
+      .i_pop    (i_pop),
+      .o_held   (held),
+      .o_start  (start),
+      .o_tracked(tracked),
+      .o_data   (tracked_data),
+      .o_ahead  (ahead),
+      .o_at_head(at_head)
+  );
+
   logic [ARRIVAL_W-1:0] push_distance;
-  logic                 tracked_r;
-  logic [    WIDTH-1:0] tracked_data_r;
-  logic [  COUNT_W-1:0] ahead_r;
   logic [ARRIVAL_W-1:0] steps_r;
   logic [ARRIVAL_W-1:0] retire_ptr_r;
   logic                 step;
-  logic                 start;
-  logic                 at_head;
 
   assign push_distance = i_data[ARRIVAL_W-1:0] - i_retire_ptr;
-  assign start         = i_push && pick && !tracked_r;
-  assign at_head       = tracked_r && (ahead_r == '0);
   assign step          = (i_retire_ptr != retire_ptr_r);
 
   always_ff @(posedge i_clk) begin
@@ -72,34 +68,19 @@ module tnb_ord_queue_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tracked_r <= 1'b0;
-      ahead_r   <= '0;
-      steps_r   <= '0;
+      steps_r <= '0;
     end else if (start) begin
-      tracked_r <= 1'b1;
-      ahead_r   <= held_r - COUNT_W'(i_pop);
       if (i_bypass || i_all_eligible || (push_distance >= ARRIVAL_W'(HALF))) begin
         steps_r <= '0;
       end else begin
         steps_r <= push_distance;
       end
-    end else if (tracked_r) begin
-      if (i_pop && at_head) begin
-        tracked_r <= 1'b0;
-      end else if (i_pop) begin
-        ahead_r <= ahead_r - 1'b1;
-      end
+    end else if (tracked) begin
       if (i_all_eligible) begin
         steps_r <= '0;
       end else if (step && (steps_r != '0)) begin
         steps_r <= steps_r - 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start) begin
-      tracked_data_r <= i_data;
     end
   end
 
@@ -113,31 +94,31 @@ module tnb_ord_queue_props
   assign retire_move = i_retire_ptr - retire_ptr_r;
   assign inputs_legal = (retire_move <= ARRIVAL_W'(1))
       && (!i_push || (push_distance != ARRIVAL_W'(HALF)))
-      && (!i_push || (held_r != COUNT_W'(DEPTH)) || i_pop) && (!i_pop || i_taken);
+      && (!i_push || (held != COUNT_W'(DEPTH)) || i_pop) && (!i_pop || i_taken);
 
   // RULES
   logic order_kept;
   logic head_present;  // nothing shown from an empty queue, and a passed head is shown
   logic stamp_kept;
 
-  assign order_kept   = !at_head || (i_head == tracked_data_r);
-  assign head_present = (!i_taken || (held_r != '0)) && (!at_head || (steps_r != '0) || i_taken);
+  assign order_kept   = !at_head || (i_head == tracked_data);
+  assign head_present = (!i_taken || (held != '0)) && (!at_head || (steps_r != '0) || i_taken);
   assign stamp_kept   = !(at_head && i_shown && (steps_r != '0));
 
   // INDUCTION INVARIANTS
-  // The tracked entry sits ahead_r slots behind the read pointer. Its eligible flag is clear
+  // The tracked entry sits ahead slots behind the read pointer. Its eligible flag is clear
   // exactly while steps are left, and the steps are its stamp's distance from the pointer.
   logic [PTR_W-1:0] tracked_slot;
   logic             slot_kept;
   logic             pointers_kept;
 
-  assign tracked_slot = PTR_W'(i_rd_ptr + PTR_W'(ahead_r));
-  assign pointers_kept = (i_count == held_r) && (held_r <= COUNT_W'(DEPTH)) && (PTR_W'(i_wr_ptr - i_rd_ptr) == PTR_W'(held_r))
-      && (!tracked_r || (ahead_r < held_r));
-  assign slot_kept = !tracked_r || ((i_entry[tracked_slot] == tracked_data_r)
+  assign tracked_slot = PTR_W'(i_rd_ptr + PTR_W'(ahead));
+  assign pointers_kept = (i_count == held) && (held <= COUNT_W'(DEPTH)) && (PTR_W'(i_wr_ptr - i_rd_ptr) == PTR_W'(held))
+      && (!tracked || (ahead < held));
+  assign slot_kept = !tracked || ((i_entry[tracked_slot] == tracked_data)
       && (i_eligible[tracked_slot] == (steps_r == '0)) && (steps_r < ARRIVAL_W'(HALF))
       && ((steps_r == '0)
-      || (steps_r == ARRIVAL_W'(tracked_data_r[ARRIVAL_W-1:0] - retire_ptr_r))));
+      || (steps_r == ARRIVAL_W'(tracked_data[ARRIVAL_W-1:0] - retire_ptr_r))));
 
 `ifdef FORMAL
   // Proofs start in reset
@@ -160,7 +141,7 @@ module tnb_ord_queue_props
       p_stamp_kept : assert (stamp_kept);
       h_pointers_kept : assert (pointers_kept);
       c_waited : cover (at_head && !i_shown && (steps_r != '0) && !i_all_eligible);
-      c_shown_after_wait : cover (at_head && i_shown && i_pop && (retire_ptr_r == tracked_data_r[ARRIVAL_W-1:0]));
+      c_shown_after_wait : cover (at_head && i_shown && i_pop && (retire_ptr_r == tracked_data[ARRIVAL_W-1:0]));
     end
     if (i_rst_n && !first_cycle_r) begin
       h_slot_kept : assert (slot_kept);
