@@ -2,7 +2,7 @@
 # passes only when sby writes PASS into its status file, so a missing tool, an error, a time-out
 # or an undecided proof fails the target.
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
 .PHONY: formal
 
