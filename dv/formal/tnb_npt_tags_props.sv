@@ -21,7 +21,14 @@ module tnb_npt_tags_props
     input logic             i_take,              // emission took a descriptor
     input logic [TAG_W-1:0] i_take_tag,
     input logic             i_commit,            // first completion chosen by the egress
-    input logic [TAG_W-1:0] i_commit_tag
+    input logic [TAG_W-1:0] i_commit_tag,
+
+    // Read state inside the tracker
+    input logic    [2*TAGS-1:0] i_read_states,   // read 0 in the top bits
+    input answer_e [  TAGS-1:0] i_read_kind,
+    input logic    [  TAGS-1:0] i_read_taken,
+    input logic                 i_pick_valid,    // read picked for the next descriptor
+    input logic    [ TAG_W-1:0] i_pick_tag
 );
 
   // ISSUE HISTORY
@@ -49,7 +56,14 @@ module tnb_npt_tags_props
   assign gen_flip = i_read_gen ^ gen_seen_r;
 
   always_ff @(posedge i_clk) begin
-    gen_seen_r <= i_read_gen;
+    if (!i_rst_n) begin
+      gen_seen_r <= '0;
+    end else begin
+      gen_seen_r <= i_read_gen;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int t = 0; t < TAGS; t++) begin
       if (!i_rst_n) begin
         answered_r[t] <= 1'b0;
@@ -70,9 +84,25 @@ module tnb_npt_tags_props
     end
   end
 
+  // READ STATES
+  // The encoding repeats the one of tnb_npt_reads
+  localparam logic [1:0] READ_FREE = 2'd0;
+  localparam logic [1:0] READ_WAIT = 2'd1;
+  localparam logic [1:0] READ_DUE = 2'd2;
+  localparam logic [1:0] READ_QUEUED = 2'd3;
+
+  logic [1:0] read_state[TAGS];
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      read_state[t] = i_read_states[2*(TAGS-1-t)+:2];
+    end
+  end
+
   // EMISSION CONTRACT
-  // The emission takes only a descriptor it was given, once, and a first completion is chosen
-  // only for an answer it took, once. A recall withdraws the taken answer.
+  // The emission takes only a descriptor it was given, once, and only while its read is queued,
+  // and a first completion is chosen only for an answer it took, once. A recall withdraws the
+  // taken answer.
   logic [TAGS-1:0] offered_r;
   logic [TAGS-1:0] taken_r;
   logic            take_legal;
@@ -98,8 +128,38 @@ module tnb_npt_tags_props
     end
   end
 
-  assign take_legal = !i_take || offered_r[i_take_tag];
+  assign take_legal = !i_take
+      || (offered_r[i_take_tag] && (read_state[i_take_tag] == READ_QUEUED));
   assign commit_legal = !i_commit || (taken_r[i_commit_tag] && !gen_flip[i_commit_tag]);
+
+  // INDUCTION INVARIANTS
+  // A read is picked only while it waits for its descriptor with nothing offered, taken or
+  // answered, and the descriptor comes a cycle later while the read is queued. Nothing is
+  // offered or taken while a read waits for data or for its descriptor, and an answer stays
+  // counted only while the read is queued or free. A recall leaves the read waiting for its
+  // new descriptor with the synthesized kind, which it keeps until it is opened again.
+  logic [TAGS-1:0] picked;
+  logic [TAGS-1:0] described;
+  logic [TAGS-1:0] read_kept;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      picked[t]    = i_pick_valid && (i_pick_tag == TAG_W'(t));
+      described[t] = i_desc_valid && (i_desc_head == TAG_W'(t));
+      read_kept[t] = !(picked[t] && described[t])
+          && (!described[t] || ((read_state[t] == READ_QUEUED) && !i_read_taken[t]
+          && !offered_r[t]))
+          && (!picked[t] || ((read_state[t] != READ_QUEUED) && !i_read_taken[t]
+          && ((read_state[t] != READ_FREE) || !recalled_r[t]) && !offered_r[t] && !answered_r[t]))
+          && (!(read_state[t] inside {READ_WAIT, READ_DUE}) || (!i_read_taken[t]
+          && !offered_r[t]))
+          && ((read_state[t] != READ_WAIT) || (!answered_r[t] && !recalled_r[t]))
+          && (!offered_r[t] || !i_read_taken[t])
+          && (!answered_r[t] || gen_flip[t] || (read_state[t] inside {READ_QUEUED, READ_FREE}))
+          && (!recalled_r[t] || (read_state[t] == READ_FREE) || (i_read_kind[t] == ANSWER_SYNTH))
+          && (!gen_flip[t] || ((read_state[t] == READ_DUE) && (i_read_kind[t] == ANSWER_SYNTH)));
+    end
+  end
 
   // RULES
   logic shown_free;
@@ -107,12 +167,14 @@ module tnb_npt_tags_props
   logic issued_not_shown;
   logic one_answer;
   logic one_recall;
+  logic open_free;
 
   assign shown_free = !i_tag_ready || i_shown_idle;
   assign shown_short = !i_tag_ready || i_ext_tag || (i_tag < TAG_W'(SHORT_TAGS));
   assign issued_not_shown = !issued_r || !i_tag_ready || (i_tag != issued_tag_r);
   assign one_answer = !i_desc_valid || !answered_r[i_desc_head] || gen_flip[i_desc_head];
   assign one_recall = (gen_flip & recalled_r) == '0;
+  assign open_free = !(i_issue_valid && i_issue_first) || (read_state[i_tag] == READ_FREE);
 
 `ifdef FORMAL
   // Proofs start in reset
@@ -138,6 +200,9 @@ module tnb_npt_tags_props
       u_release_legal : assume (i_release_legal);
       u_take_legal : assume (take_legal);
       u_commit_legal : assume (commit_legal);
+`ifdef TNB_FORMAL_OPEN_FREE
+      u_open_free : assume (open_free);
+`endif
 `endif
     end
   end
@@ -150,7 +215,9 @@ module tnb_npt_tags_props
 `ifdef TNB_FORMAL_SIBLINGS
       p_one_answer : assert (one_answer);
       p_one_recall : assert (one_recall);
+      h_read_kept : assert (read_kept == '1);
       c_answer : cover (i_desc_valid);
+      c_answer_after_recall : cover (i_desc_valid && recalled_r[i_desc_head]);
 `endif
     end
   end
@@ -164,6 +231,9 @@ module tnb_npt_tags_props
 
   a_emission_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_legal && commit_legal);
+
+  a_open_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_free);
 
   a_shown_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shown_free);
@@ -179,6 +249,9 @@ module tnb_npt_tags_props
 
   a_one_recall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_recall);
+
+  a_read_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_kept == '1);
 `endif
 
 endmodule
@@ -205,5 +278,10 @@ bind tnb_npt_tags tnb_npt_tags_props u_npt_tags_props (
     .i_take         (i_take),
     .i_take_tag     (i_take_tag),
     .i_commit       (i_commit),
-    .i_commit_tag   (i_commit_tag)
+    .i_commit_tag   (i_commit_tag),
+    .i_read_states  ({>>{u_reads.read_state_r}}),
+    .i_read_kind    (o_read_kind),
+    .i_read_taken   (u_reads.read_taken_r),
+    .i_pick_valid   (u_reads.desc_pick_valid_r),
+    .i_pick_tag     (u_reads.desc_pick_r)
 );
