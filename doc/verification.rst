@@ -707,27 +707,32 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - ``tnb_fifo``, depth 4 and depth 3, width 8
      - prove, ``abc pdr``
      - passed
-     - 5 s
+     - 6 s (both sizes side by side)
    * - a tracked entry is offered only after the retire pointer has stepped to its stamp (bypass or an event excepted), leaves in push order, and is offered once its stamp is passed
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
      - passed
-     - 2 s each
+     - 1 s (both side by side)
    * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
-     - ``tnb_ord``, package sizes
-     - bmc, depth 8
+     - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
+     - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 26 s
+     - 8 s and 49 s (side by side)
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 52 s
+     - 53 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 133 s
+     - 102 s
+   * - the same, given that a first piece is issued only on a tag whose read is free
+     - ``tnb_npt_tags``, 128 tags
+     - prove, k-induction depth 1 (Bitwuzla)
+     - passed
+     - 38 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
@@ -736,16 +741,29 @@ Every proof starts in reset. The input constraints are the interface rules of th
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
-The last full run of ``make formal`` took about 3 minutes 45 seconds of wall time, one proof at a time.
+The FIFO and ordered-queue property modules share one tracked-entry module (``tnb_track_props.sv``), which picks the tracked push and keeps the reference count. The ordered-queue properties still read the queue's pointers, eligible flags and entries through the bind, for the induction.
+
+The ordering proof and the induction proof of one answer per read carry invariants of their own (``h_`` assertions in the property modules), which are proved with the properties and run as concurrent assertions in simulation too:
+
+- In ``tnb_ord`` the tracked write is the pushed-number FIFO entry that ``write_ahead_r`` counts from its head, unretired and not passed by the retire pointer. The entries of that FIFO are unretired and increase from the retire pointer, and only numbers between the retire pointer and the numbering carry a retired flag. A tracked read or completion that must wait for the tracked write sits in its queue slot with its eligible flag clear and its stamp at most half the ring ahead of the retire pointer. The harness counts agree with the design's counts and pointers.
+- In ``tnb_npt_tags`` a read is picked for a descriptor only while nothing of it is offered, taken or answered, and its descriptor follows a cycle later while it is queued. Nothing is offered or taken while a read waits for data or for its descriptor, and an answer is counted only while the read is queued or free. A recall leaves the read waiting for a new descriptor with the synthesized kind, which it keeps until its tag is issued again.
+
+The harness settles whether the tracked write comes before a tracked entry's stamp when the later of the two is picked, while both numbers are close to the numbering, and keeps the result. Comparing stored numbers later gives false failures once the numbering has wrapped past the stamp, which a bounded run at a 4-bit arrival number showed.
+
+``tnb_ord`` has no parameters, so ``tnb_ord_order.sby`` reads ``tnb_pkg.sv`` with smaller sizes: a few lines of Python in the ``.sby`` file copy the package and replace ``ARRIVAL_W``, ``P_HDR_DEPTH``, ``NP_DEPTH`` and ``CPL_DEPTH``, and the proof stops with an error when one of them is not found exactly once. The RTL is read unchanged. Both inductions run on Bitwuzla, because Yices had not finished the induction step of the ``tnb_ord`` proof at the small size after five minutes, while Bitwuzla takes seconds.
+
+Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
+
+The times are from the last full run of ``make formal``, which took 4 minutes 12 seconds of wall time, one ``.sby`` file at a time and with two simulations running on the same machine. The two tasks of one ``.sby`` file run side by side.
 
 What is not proved:
 
-- ``tnb_ord`` is checked only to depth 8. Its arrival numbers never wrap and its queues never fill within that bound, and the retire pointer logic (retired flags and the pushed-number FIFO) is covered only there. The wrap is covered by the ``tnb_ord_queue`` proof, which takes the retire pointer as an input.
+- Ordering in ``tnb_ord`` is proved at the two reduced sizes, not at the package sizes (7-bit arrival numbers, 32 headers, 32 reads and 128 completions). At the package sizes the properties and invariants run in every simulation.
 - The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one and a completion's stamp trails it by at most four. These windows follow the design notes and are not checked in simulation.
 - Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
-- One answer per read is bounded. It assumes the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order, a descriptor taken only once it was given and only once, and a first completion chosen only for an answer taken and not recalled).
+- One answer per read is proved without a bound only given that a first piece is issued only on a tag whose read is free (``open_free``). That is the tracker's own tag ownership, a read's head tag being held while the read is open, and it is an assertion in simulation but not proved. Without it the induction needs invariants over the tag states (a head tag held, and pinned once its read has an answer, for as long as the read is open) and over the timeout wheel. An attempt with the tag invariants at 4 tags stopped at a tag that is expired and leaves quarantine in the same cycle, which the wheel's timing rules out but the induction does not know, so the unconditional check stays bounded at depth 10 with 128 tags. Both forms assume the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order, a descriptor taken only once it was given, only once and only while its read is queued, and a first completion chosen only for an answer taken and not recalled).
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
-- The ``tnb_ord_queue`` induction reads the queue pointers, eligible flags and entries as invariants, so a rename of those signals must be followed in ``tnb_ord_queue_props.sv``.
+- The inductions read internal signals through the bind: the queue pointers, eligible flags and entries of ``tnb_ord_queue``, the arrival numbers, retired flags, pushed-number FIFO and header room of ``tnb_ord``, and the read states, picked read and taken flags of ``tnb_npt_reads``. A rename of those signals must be followed in the property modules, and a change of the read state encoding in ``tnb_npt_tags_props.sv``.
 - The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
 - ``tnb_rx``, ``tnb_egr``, ``tnb_npt_buf`` and ``tnb_npt_emit`` have no proofs.
 

@@ -324,7 +324,8 @@ module tnb_ord_props
       logic [ARRIVAL_W-1:0] number;
       logic [ARRIVAL_W-1:0] offset;
       logic [ARRIVAL_W-1:0] previous;
-      number = i_pushed_entry[slot_of(SLOT_W'(i_pushed_rd_ptr), SLOT_W'(position), PUSHED_DEPTH)];
+      number = i_pushed_entry[slot_of(SLOT_W'(i_pushed_rd_ptr), SLOT_W'(position),
+                                      PUSHED_DEPTH)];
       offset = number - i_retire_ptr;
       previous = offset;
       if (position > 0) begin
@@ -361,7 +362,8 @@ module tnb_ord_props
       && (SLOT_W'(i_np_wr_ptr) == slot_of(SLOT_W'(i_np_rd_ptr), SLOT_W'(i_np_count), NP_DEPTH))
       && (SLOT_W'(cpl_held_r) == SLOT_W'(i_cpl_count))
       && (SLOT_W'(i_cpl_count) <= SLOT_W'(CPL_DEPTH))
-      && (SLOT_W'(i_cpl_wr_ptr) == slot_of(SLOT_W'(i_cpl_rd_ptr), SLOT_W'(i_cpl_count), CPL_DEPTH));
+      && (SLOT_W'(i_cpl_wr_ptr)
+      == slot_of(SLOT_W'(i_cpl_rd_ptr), SLOT_W'(i_cpl_count), CPL_DEPTH));
 
   assign write_kept = !write_pending_r || ((write_age_r != '0)
       && (SLOT_W'(write_age_r) <= SLOT_W'(unretired)) && (write_ahead_r < pushed_r)
