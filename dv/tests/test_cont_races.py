@@ -200,11 +200,12 @@ class PortWatch:
 
 
 def built_after_event(port, kind, first, event):
-    """Real data whose first completion starts after the boundary can only be the TLP that the egress had chosen
-    to follow the one on the port. With the port empty at the boundary there was no such TLP, so the answer was
-    built after the event."""
+    """Real data whose first completion starts after the boundary can only be a TLP that the egress had chosen
+    before it. With the port empty at the boundary, such a TLP is presented two cycles after its choice
+    (Containment, Events), so it starts at the latest in the cycle after the boundary, and real data starting
+    later was built after the event."""
     boundary = event + EVENT_LATENCY
-    if kind != "data" or first <= boundary or port.busy.get(boundary, False):
+    if kind != "data" or first <= boundary + 1 or port.busy.get(boundary, False):
         return None
     return f"real data started in cycle {first}, {first - boundary} after the boundary {boundary} of the event in " \
            f"cycle {event}, with TX empty at the boundary"
