@@ -99,7 +99,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
 - The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives. One answer per read is proved only given that a first piece is issued only on a tag whose read is free, which is asserted in simulation but not proved, and without that it is checked to depth 10 (bounded). `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - `test_cont_races.test_link_down_at_completion_grant` fails. With the far link dropped three cycles before the cycle in which a read's answer starts on an idle TX, the answer carries real data and starts one cycle after the event's boundary, with no TLP on the port at the boundary that it could have been chosen to follow. Containment (Events) gives such a read one synthesized response. The test reads "chosen to follow the TLP on the port" as needing a TLP on the port, so an answer chosen ahead of an empty port counts as built after the event.
-- `test_cont_corners.test_config_read_around_initiate_flr_completion` fails. A configuration read taken behind an Initiate Function Level Reset write from ten to seven cycles before that write's completion starts is answered in the next cycle, before the reset, and one taken from six cycles before to one after gets no completion. Containment (Events) completes every configuration request behind the write once, after the reset has ended, with the Completer ID from before it. The BAR0 write sweep over the same window passes.
 - While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The scoreboard lets only the first TLP after an event's boundary be one from before the event, so a test that holds a TX across an event with such TLPs would report the second one. No test run so far does this.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The tests that cross this window send Initiate FLR writes only.
