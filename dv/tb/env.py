@@ -167,11 +167,11 @@ class Env:
     def side(self, name):
         return self.a if name == "A" else self.b
 
-    def contain(self, codes, latest=None, uncertain=None, held=()):
+    def contain(self, codes, latest=None, uncertain=None, follow=None):
         """The model and scoreboard take an event of the sides in codes, sampled at the next clock edge."""
         self.model.now = self.cycle
         self.model.containment_event(codes, uncertain=self.busy() if uncertain is None else uncertain)
-        self.scoreboard.contain(codes, self.cycle + 1, latest, held)
+        self.scoreboard.contain(codes, self.cycle + 1, latest, follow)
 
     def fail(self, events):
         """Drive the reset inputs of one or both sides in this cycle: events maps a side to code 1, 2 or 3."""
@@ -213,10 +213,25 @@ class Env:
         self.model.now = self.cycle
         self.model.cont.set_in_reset(name, False)
 
-    def stall_event(self, side, latest, held=False):
-        """An egress stall of side was seen by latest; its function reset came unannounced. With held, a TLP
-        stayed on the side's TX port in the middle of its beats, so no TLP from before the event follows it."""
-        self.contain({side.name: EVENT_STALL}, latest, held=(side.name,) if held else ())
+    def stall_event(self, side, latest, follow=1):
+        """An egress stall of side was seen by latest; its function reset came unannounced. follow is the number
+        of TLPs from before the event that may still start on the side's TX after it (see held_port)."""
+        self.contain({side.name: EVENT_STALL}, latest, follow={side.name: follow})
+
+    def held_port(self, side):
+        """The beat on TX of side while its partner holds tready low, and how many TLPs not yet taken an egress
+        stall then still sends: the TLP on the port if its header is waiting, and the one chosen to follow it
+        unless the beat on the port is not the last of its TLP. Returns (beat, count), beat one of "empty",
+        "single" (a one-beat TLP), "header", "middle" and "last"."""
+        ctrl = side.ctrl
+        bus = ctrl.tx_bus
+        assert bus.tready.value.binstr == "0", f"TX {side.name} takes beats, so its port holds nothing"
+        if bus.tvalid.value.binstr != "1":
+            return "empty", 1
+        last = bus.tlast.value.binstr == "1"
+        if not ctrl.tx_beats:
+            return ("single", 2) if last else ("header", 1)
+        return ("last", 1) if last else ("middle", 0)
 
     async def rearm(self, limit=4_000, order=("A", "B")):
         """Both hosts arm, and the bridge re-arms once its flush has finished; returns the cycles waited."""

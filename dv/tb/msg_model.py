@@ -366,7 +366,7 @@ class MessageModel:
         problems = []
         if msix.deadline is not None and not self.may_start(name, cycle, msix.deadline):
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} toward the failed side after the event, "
-                            f"and not as the one TLP that may follow on TX {name} after cycle {msix.deadline}")
+                            f"and not as a TLP that may follow on TX {name} after cycle {msix.deadline}")
         earlier = [other for other in owed[:index] if other.group == msix.group and not other.optional]
         if earlier and not msix.optional:
             problems.append(f"TX {name} cycle {cycle}: {msix.summary()} before {earlier[0].summary()} "

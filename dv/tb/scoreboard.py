@@ -187,7 +187,7 @@ class Scoreboard:
             built_before_event = self.may_start(name, cycle, read.settle_by)
             if not built_before_event:
                 self.error(f"TX {name} cycle {cycle}: {piece.summary()} sent after the containment event, and not as "
-                           f"the one TLP that may follow on TX {name} after cycle {read.settle_by}")
+                           f"a TLP that may follow on TX {name} after cycle {read.settle_by}")
         expected = self.model.piece_request(piece, tlp.tag, built_before_event)
         if expected != tlp:
             self.error(f"TX {name} cycle {cycle}: {piece.summary()} differs: {tlp_diff(expected, tlp)}")
@@ -360,7 +360,7 @@ class Scoreboard:
         self.messages_waived = {"A": Counter(), "B": Counter()}
         self.tx_cuts = {"A": 0, "B": 0}  # writes cut on a failed TX, which may or may not be counted
         self.events = []
-        self.first_after = {"A": {}, "B": {}}  # per TX, event boundary -> start cycle of the first TLP after it
+        self.followers = {"A": {}, "B": {}}  # per TX, event boundary -> (TLPs allowed, start cycles after it)
 
     def group_write(self, outcome):
         if outcome.forwarded:
@@ -380,27 +380,29 @@ class Scoreboard:
         self.open_reads.add(record)
         self.completions[name].setdefault(read.key, deque()).extend(outcome.local_answer)
 
-    # The first TLP to start on a TX after an event's boundary may be one the egress had already chosen, so
-    # it is the only TLP from before the event that may still start there. A TX cut by a link down or hot
-    # reset of its own side gets no such TLP.
+    # The first TLPs to start on a TX after an event's boundary may be ones the egress had already chosen, so
+    # only they may still be from before the event. That is one TLP, none on a TX cut by a link down or hot
+    # reset of its own side, and after an egress stall the number its port state allows.
     def note_start(self, name, cycle):
-        for boundary, first in self.first_after[name].items():
-            if first is None and cycle > boundary:
-                self.first_after[name][boundary] = cycle
+        for boundary, (allowed, starts) in self.followers[name].items():
+            if cycle > boundary and len(starts) < allowed:
+                starts.append(cycle)
 
     def may_start(self, name, cycle, settle_by):
-        return cycle <= settle_by or self.first_after[name].get(settle_by) == cycle
+        entry = self.followers[name].get(settle_by)
+        return cycle <= settle_by or (entry is not None and cycle in entry[1])
 
-    def contain(self, codes, cycle, latest=None, held=()):
+    def contain(self, codes, cycle, latest=None, follow=None):
         """An event of the sides in codes: what was in flight may now go either way, within the rules.
 
-        held names the TX sides whose port held a stalled TLP through the event, where an egress stall
-        drops the TLP chosen to follow it."""
+        follow maps a TX side to the number of TLPs from before the event that may still start there after
+        the boundary, where the port state of an egress stall decides it."""
         settle_by = (cycle if latest is None else latest) + EVENT_LATENCY
         self.events.append((cycle, settle_by, dict(codes)))
+        follow = follow or {}
         for name in ("A", "B"):
-            cut = codes.get(name) in (1, 2) or name in held
-            self.first_after[name].setdefault(settle_by, -1 if cut else None)
+            allowed = follow.get(name, 0 if codes.get(name) in (1, 2) else 1)
+            self.followers[name].setdefault(settle_by, (allowed, []))
         for name in ("A", "B"):
             for tlp in self.posted[name]:
                 group = tlp.group
@@ -468,7 +470,7 @@ class Scoreboard:
         late = not self.may_start(name, cycle, group.settle_by)
         if candidate.part == 0 and late:
             self.error(f"TX {name} cycle {cycle}: write from before the event in cycle {group.event_cycle} started "
-                       f"after cycle {group.settle_by}, and not as the one TLP that may follow: {tlp.summary()}")
+                       f"after cycle {group.settle_by}, and not as a TLP that may follow: {tlp.summary()}")
         elif candidate.part and late and group.destination_failed:
             self.error(f"TX {name} cycle {cycle}: second part of a split write sent to the failed side after the "
                        f"event in cycle {group.event_cycle}: {tlp.summary()}")

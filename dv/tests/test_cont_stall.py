@@ -1,5 +1,6 @@
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.pcie.core.tlp import TlpType
 
 from tb.env import LAYOUTS
 from tb.host import RequestAborted
@@ -54,8 +55,25 @@ class MidWriteStall:
         self.live_reads = []
         self.failed_reads = []
         self.register_reads = []
+        self.beat = None
+        self.follow = None
         self.events_view = None
         self.events_mark = None
+
+    @property
+    def expected_beat(self):
+        return "last" if self.beats_taken == STALLED_BEATS - 1 else "middle"
+
+    @property
+    def sent(self):
+        """Numbers of this stall's writes that must complete on the stalled TX: the stalled one, and behind its
+        last beat the write chosen to follow it."""
+        chosen = self.follow and self.count and not self.read_first
+        return [0, 1] if chosen else [0]
+
+    @property
+    def dropped(self):
+        return self.count + 1 - len(self.sent)
 
     def offset(self, number):
         return place_offset(PLACE, BASE_OFFSET + 0x1000 * number)
@@ -152,9 +170,14 @@ class MidWriteStall:
         seen = []
         poller = cocotb.start_soon(poll_contained(env, self.near, latest + 400, seen))
         await env.cycles(earliest - env.cycle)
-        env.stall_event(self.far, latest, held=True)
+        self.beat, self.follow = env.held_port(self.far)
+        assert self.beat == self.expected_beat, \
+            f"TX {name} holds a {self.beat} beat at the event window, expected the {self.expected_beat} beat of the write"
+        env.stall_event(self.far, latest, follow=self.follow)
         env.model.cont.pending = True
         await env.cycles(latest - env.cycle + 1)
+        beat, _ = env.held_port(self.far)
+        assert beat == self.beat, f"TX {name} held a {self.beat} beat at cycle {earliest} and a {beat} beat at {env.cycle}"
         env.model.now = env.cycle
         env.model.cont.pending = False
         env.model.cont.unannounced_reset()
@@ -237,10 +260,12 @@ class MidWriteStall:
         self.resume()
         await env.wait_for(lambda: 0 in self.delivered(mark), 2_000, f"{what}: the stalled write completed on TX {name}")
         waited, dropped = await self.wait_flushed(what)
-        env.log.info("%s: flush finished %d cycles after the partner resumed", what, waited)
-        assert dropped == self.count, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {self.count}"
-        late = [number for number in self.delivered(mark) if number]
-        assert not late, f"{what}: write(s) {late} behind the stalled one sent after the event"
+        env.log.info("%s: flush finished %d cycles after the partner resumed, %s beat held", what, waited, self.beat)
+        assert dropped == self.dropped, \
+            f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {self.dropped}"
+        delivered = self.delivered(mark)
+        assert delivered == self.sent, \
+            f"{what}: write(s) {delivered} of the stall completed on TX {name}, expected {self.sent}"
         await reenumerate(env, self.far)
         self.check_interrupts(what)
         await check_record(self.near, EVENT_STALL, name, what)
@@ -250,8 +275,8 @@ class MidWriteStall:
         """CONT_DROPPED against the model and the count of writes behind the stalled one, then re-arm and traffic."""
         env = self.env
         value = await check_dropped(env, self.near, what)
-        assert value == self.count, \
-            f"{what}: CONT_DROPPED {value}, expected {self.count} writes dropped behind the stalled one"
+        assert value == self.dropped, \
+            f"{what}: CONT_DROPPED {value}, expected {self.dropped} writes dropped behind the stalled one"
         self.far.ctrl.silent_resets = False
         self.far.ctrl.tx_pause(0.3)
         await clear_record(env)
@@ -288,12 +313,15 @@ async def test_stall_mid_write_then_partner_resumes(dut):
 
 @cocotb.test()
 @with_context
-async def test_stall_after_next_tlp_chosen_drops_it(dut):
-    """TX B stops with the last beat of the write on its port and TX A with the second-to-last, after the egress
-    has chosen the TLP to follow it: that TLP is dropped with the rest, so exactly the six writes behind are
-    counted, and the stalled write completes when the partner resumes."""
+async def test_stall_on_last_and_middle_beat_after_next_tlp_chosen(dut):
+    """Each TX stops once with the last beat of the write on its port and once with the second-to-last, with the
+    first write behind it waiting at the egress. Behind the last beat that write is sent when the partner
+    resumes and the other five are counted. Behind the middle beat it is dropped with the rest, so all six are
+    counted."""
     env = await start(dut, "stall_chosen_onyx", watchdog=600_000)
-    for stalled, beats in ((env.b, STALLED_BEATS - 1), (env.a, STALLED_BEATS - 2)):
+    rounds = ((env.b, STALLED_BEATS - 1), (env.a, STALLED_BEATS - 2), (env.b, STALLED_BEATS - 2),
+              (env.a, STALLED_BEATS - 1))
+    for stalled, beats in rounds:
         await stall_round(env, stalled, beats, f"TX {stalled.name} stopped after {beats} beats, partner resumes")
 
 
@@ -433,14 +461,20 @@ async def test_stall_condition_rearmed_by_link_down(dut):
     await env.cycles(100)
 
     env.model.cont.pending = True
+    received = len(env.b.ctrl.rx_log)
     requests = await reprogram_while_stalled(env, env.b)
+    tags = [tlp.tag for _, tlp in env.b.ctrl.rx_log[received:] if tlp is not None and tlp.fmt_type == TlpType.CFG_WRITE_0]
+    assert len(tags) == len(requests), f"{what}: configuration write tags {tags} taken on RX B"
     # STALL_TIMEOUT is 0 until its write, and the completions may have waited since before it, so the event
     # may come at once
     earliest = env.cycle
     latest = earliest + (STALL_US + 1) * CYCLES_PER_US + 64
     seen = []
     poller = cocotb.start_soon(poll_cause(env, env.a, latest + 400, seen))
-    env.stall_event(env.b, latest)
+    beat, follow = env.held_port(env.b)
+    assert beat == "single", f"{what}: TX B holds a {beat} beat after the writes, expected the first completion"
+    env.stall_event(env.b, latest, follow=follow)
+    resumed = len(env.b.ctrl.tx_log)
     env.model.cont.pending = True
     await env.cycles(latest - env.cycle + 1)
     env.model.now = env.cycle
@@ -464,39 +498,32 @@ async def test_stall_condition_rearmed_by_link_down(dut):
     assert dropped == BEHIND, f"{what}: CONT_DROPPED {dropped} once the flush finished, expected {BEHIND}"
     delivered = stall.delivered(mark)
     assert not delivered, f"{what}: write(s) {delivered} of the stall completed on TX B"
+    # the completion on the port is a single beat, so the one chosen to follow it is sent too
+    sent = [tlp.tag for _, tlp in env.b.ctrl.tx_log[resumed:] if tlp is not None and tlp.is_completion() and tlp.tag in tags]
+    assert sent == tags[:2], f"{what}: completions with tags {sent} on TX B after the second event, expected {tags[:2]}"
     await reenumerate(env, env.b)
     await check_record(env.a, EVENT_STALL, "B", what)
     await stall.finish(what)
 
 
-@cocotb.test()
-@with_context
-async def test_stall_drops_chosen_piece_and_holds_its_tag(dut):
-    """A's 512-byte read follows the stalled write directly, so its piece is the TLP chosen to follow it when TX B
-    stops on the write's last beat. The piece never leaves, the read gets one CA, and its tag stays held for its
-    timeout counted from the event and its quarantine: with side B's Extended Tag Field Enable clear, 32 held
-    reads after re-arm get 31 tags until then, and the 32nd piece leaves with the missing tag after more than
-    2T and by 2(T + T/8) from the event."""
-    what = "piece chosen behind the stalled write"
-    microseconds = 20
-    period = microseconds * CYCLES_PER_US
-    env = await start(dut, "stall_chosen_piece_zircon", watchdog=400_000, ext_tag=(True, False))
+async def piece_stall(env, beats_taken, what, microseconds):
+    """A 512-byte read of host A directly behind the stalled write on TX B, with nothing else queued; returns the
+    stall and the pieces on TX B up to re-arm."""
     await env.set_read_timeout(env.a, microseconds)
-    stall = MidWriteStall(env, env.b, STALLED_BEATS - 1, behind=0, mixed=False, read_first=True)
+    stall = MidWriteStall(env, env.b, beats_taken, behind=0, mixed=False, read_first=True)
     await stall.arm_event_vector()
     mark = len(env.b.ctrl.tx_log)
     await stall.begin()
     await stall.stalled(what)
     await stall.resume_and_rearm(what, mark, traffic=False)
-    pieces = [tlp for _, tlp in env.b.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in PIECE_READS]
-    assert not pieces, f"{what}: {len(pieces)} read piece(s) on TX B before the probe, the first {pieces[0].summary()}"
+    pieces = [(cycle, tlp) for cycle, tlp in env.b.ctrl.tx_log[mark:]
+              if tlp is not None and (tlp.fmt, tlp.type) in PIECE_READS]
+    return stall, pieces
 
-    # The probe pieces are held at the far completer until the latest cycle the tag may return, and are
-    # released before their own timeout
-    free_low = stall.earliest + 2 * period
-    free_high = stall.latest + 2 * (period * 9 // 8) + TAG_SLACK
-    probe = free_high - period + 500
-    assert env.cycle < probe and probe < free_low, f"{what}: re-armed in cycle {env.cycle}, too late for the probe"
+
+async def probe_tags(env, what, probe, until):
+    """From cycle probe, 32 reads of host A of 64 bytes whose pieces the far completer holds; returns the held
+    requests once all 32 pieces have left TX B or cycle until has passed."""
     await env.cycles(probe - env.cycle)
     far = env.b.mem
     far.answer = Answer(hold_after=0)
@@ -504,9 +531,44 @@ async def test_stall_drops_chosen_piece_and_holds_its_tag(dut):
     handles = [env.a.host.window_read(1, place_offset((1, 1), 0x1_0000 + 0x1000 * number), 64)
                for number in range(SHORT_TAGS)]
     await env.wait_for(lambda: len(far.requests) - first >= SHORT_TAGS - 1, 2_000, f"{what}: 31 probe pieces")
-    await env.wait_for(lambda: len(far.requests) - first >= SHORT_TAGS, free_high + 200 - env.cycle,
+    await env.wait_for(lambda: len(far.requests) - first >= SHORT_TAGS, until - env.cycle,
                        f"{what}: the 32nd probe piece")
-    held = far.requests[first:]
+    return far.requests[first:], handles
+
+
+async def release_probe(env, what, held, handles):
+    far = env.b.mem
+    far.answer = Answer()
+    for request in held:
+        far.release(request)
+    await env.wait_for(lambda: all(handle.finished for handle in handles), 4_000, f"{what}: probe answers")
+    kinds = {answer_kind(handle) for handle in handles}
+    assert kinds == {"data"}, f"{what}: probe reads answered {kinds}"
+    await after_rearm_traffic(env, writes=20, reads=6)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_drops_chosen_piece_and_holds_its_tag(dut):
+    """A's 512-byte read follows the stalled write directly, and TX B stops on the write's second-to-last beat,
+    so its piece is dropped whether or not the egress had chosen it. The piece never leaves, the read gets one
+    CA, and its tag stays held for its timeout counted from the event and its quarantine: with side B's
+    Extended Tag Field Enable clear, 32 held reads after re-arm get 31 tags until then, and the 32nd piece
+    leaves with the missing tag after more than 2T and by 2(T + T/8) from the event."""
+    what = "piece behind the middle beat of the stalled write"
+    microseconds = 20
+    period = microseconds * CYCLES_PER_US
+    env = await start(dut, "stall_chosen_piece_zircon", watchdog=400_000, ext_tag=(True, False))
+    stall, pieces = await piece_stall(env, STALLED_BEATS - 2, what, microseconds)
+    assert not pieces, f"{what}: {len(pieces)} read piece(s) on TX B before the probe, the first {pieces[0][1].summary()}"
+
+    # The probe pieces are held at the far completer until the latest cycle the tag may return, and are
+    # released before their own timeout
+    free_low = stall.earliest + 2 * period
+    free_high = stall.latest + 2 * (period * 9 // 8) + TAG_SLACK
+    probe = free_high - period + 500
+    assert env.cycle < probe and probe < free_low, f"{what}: re-armed in cycle {env.cycle}, too late for the probe"
+    held, handles = await probe_tags(env, what, probe, free_high + 200)
     last = held[-1]
     tags = [request.tag for request in held[:-1]]
     assert len(set(tags)) == SHORT_TAGS - 1 and last.tag not in tags, \
@@ -516,10 +578,35 @@ async def test_stall_drops_chosen_piece_and_holds_its_tag(dut):
         f"{stall.latest} gives {free_low + 1} to {free_high}"
     env.log.info("%s: tag %d taken again %d cycles after the latest event cycle", what, last.tag,
                  last.cycle - stall.latest)
-    far.answer = Answer()
-    for request in held:
-        far.release(request)
-    await env.wait_for(lambda: all(handle.finished for handle in handles), 4_000, f"{what}: probe answers")
-    kinds = {answer_kind(handle) for handle in handles}
-    assert kinds == {"data"}, f"{what}: probe reads answered {kinds}"
-    await after_rearm_traffic(env, writes=20, reads=6)
+    await release_probe(env, what, held, handles)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_sends_chosen_piece_behind_last_beat(dut):
+    """The same read, with TX B stopped on the write's last beat: the piece chosen to follow the write leaves
+    when the partner resumes, with side B's Requester ID from before the event, and the read still gets one
+    CA. The far completer answers the piece, the bridge drops that completion and frees the tag, so 32 held
+    reads after re-arm get all 32 tags within 2,000 cycles, long before the piece's timeout."""
+    what = "piece behind the last beat of the stalled write"
+    microseconds = 20
+    period = microseconds * CYCLES_PER_US
+    env = await start(dut, "stall_sent_piece_garnet", watchdog=400_000, ext_tag=(True, False))
+    stall, pieces = await piece_stall(env, STALLED_BEATS - 1, what, microseconds)
+    address = segment_base(env.a, 1, 1) + 0x6_0000
+    assert len(pieces) == 1 and pieces[0][1].address == address, \
+        f"{what}: read pieces {[tlp.summary() for _, tlp in pieces]} on TX B, expected one at {address:#x}"
+    issued, piece = pieces[0]
+    served = [request for request in env.b.mem.requests if request.tlp.tag == piece.tag and request.cycle >= issued]
+    assert served, f"{what}: the far completer was not asked for {piece.summary()}"
+    await env.wait_for(lambda: served and served[0].finished is not None and env.b.ctrl.rx_idle(), 2_000,
+                       f"{what}: the far answer to the piece taken on RX B")
+
+    held, handles = await probe_tags(env, what, env.cycle, env.cycle + 2_000)
+    tags = [request.tag for request in held]
+    assert sorted(tags) == list(range(SHORT_TAGS)), f"{what}: probe tags {tags}"
+    assert held[-1].cycle < issued + period, \
+        f"{what}: the 32nd probe piece left in cycle {held[-1].cycle}, the piece was sent in cycle {issued}"
+    env.log.info("%s: piece sent in cycle %d with tag %d, which left again in cycle %d", what, issued, piece.tag,
+                 next(request.cycle for request in held if request.tag == piece.tag))
+    await release_probe(env, what, held, handles)
