@@ -492,7 +492,7 @@ The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a l
 
 The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). Containment comes before the window checks, so while contained a window request is dropped or answered even if its segment is invalid, its Requester ID misses or the far side's Bus Master Enable is clear. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
 
-The timing of an event against TLPs in flight is not fixed at the ports. The scoreboard takes the edge two cycles after the one that samples the input as the event's boundary, and a TLP whose header is taken by then has started. On each TX the first TLP to start after the boundary may still be one from before the event, because the egress may have chosen it already, and every later one must follow the rules below. A TX cut by a link down or hot reset of its own side gets no such TLP. At an event the scoreboard turns what it still expects into what may happen:
+The timing of an event against TLPs in flight is not fixed at the ports. The scoreboard takes the edge two cycles after the one that samples the input as the event's boundary, and a TLP whose header is taken by then has started. On each TX the first TLP to start after the boundary may still be one from before the event, because the egress may have chosen it already, and every later one must follow the rules below. A TX cut by a link down or hot reset of its own side gets no such TLP, and after an egress stall the beat on the stalled port decides how many there are (see the stall tests below). At an event the scoreboard turns what it still expects into what may happen:
 
 - a write from before the event may arrive only if its first part has started, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
 - a read of the live side gets its real answer only if the first completion has started, and otherwise exactly one synthesized answer. A real answer in its place is reported as real data after the event. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
@@ -549,12 +549,12 @@ The egress stall event has no input at the ports. It comes between ``STALL_TIMEO
 Egress stall in the middle of a TLP (``test_cont_stall.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The other host sends a 256-byte write toward it and six 64-byte writes behind that, and the partner of the stalled side holds ``tready`` low once a chosen number of the first write's beats have been taken. Behind the stalled write wait two 512-byte reads of the live host, two reads of the stalled host with Relaxed Ordering whose far completions reach its egress, and a BAR0 read of the stalled host. The live side has MSI-X enabled with its ``EVENT_VECTOR`` entry programmed, so every event shows as one MSI-X write on its TX. The event is placed as in the stall test of ``test_cont_events.py``, and the scoreboard is told that the stalled port held a TLP through it, so no TLP from before the event may start there later. Every test then checks:
+The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The other host sends a 256-byte write toward it and six 64-byte writes behind that, and the partner of the stalled side holds ``tready`` low once a chosen number of the first write's beats have been taken. Behind the stalled write wait two 512-byte reads of the live host, two reads of the stalled host with Relaxed Ordering whose far completions reach its egress, and a BAR0 read of the stalled host. The live side has MSI-X enabled with its ``EVENT_VECTOR`` entry programmed, so every event shows as one MSI-X write on its TX. The event is placed as in the stall test of ``test_cont_events.py``. At the start of the event window the test reads the beat on the stalled port, which must be the beat the test stopped on and must not change through the window, and tells the scoreboard how many TLPs from before the event may still start on that TX: none behind a middle beat, the chosen TLP behind a last beat, and the TLP on the port and the one chosen to follow it when the port holds a one-beat TLP whose header has not been taken. Every test then checks:
 
 - one MSI-X write on the live TX and ``CONT_CAUSE`` code 5 for the stalled side;
 - one CA for each read of the live host within 1,000 cycles of the event, and no answer to the stalled host's reads or its BAR0 read;
 - ``CONT_STATUS`` contained with the flush not finished four times over 1,200 cycles, and nothing completed on the stalled TX;
-- ``CONT_DROPPED`` exactly 6 when the flush has finished and against the writes the scoreboard saw go missing, none of the six writes on the stalled TX then or after re-arm, and traffic after re-arm against the model.
+- ``CONT_DROPPED`` exactly 6 when the flush has finished (5 behind a last beat, where the first write behind is sent) and against the writes the scoreboard saw go missing, exactly the stalled write and behind a last beat the first write behind it on the stalled TX, none after re-arm, and traffic after re-arm against the model.
 
 .. list-table::
    :header-rows: 1
@@ -564,16 +564,18 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
      - checks
    * - ``test_stall_mid_write_then_partner_resumes``
      - TX B stops after the write's header, then TX A after two beats. Each time the partner resumes, the write completes, the flush finishes and both hosts re-arm.
-   * - ``test_stall_after_next_tlp_chosen_drops_it``
-     - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, after the egress has chosen the TLP to follow it. That TLP is dropped too, and the rest is as above.
+   * - ``test_stall_on_last_and_middle_beat_after_next_tlp_chosen``
+     - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, then TX B with the second-to-last and TX A with the last. Behind the last beat the first write behind is sent after the partner resumes and five writes are counted. Behind the middle beat it is dropped with the rest and six are counted.
    * - ``test_stall_mid_write_then_link_down``
      - TX B stops after the header and B's link goes down instead: the flush finishes with the write cut, the record keeps code 5, and the write is never delivered.
    * - ``test_persistent_stall_raises_one_event``
      - TX B stays stopped for eight ``STALL_TIMEOUT`` periods after host B, once its function reset has ended, enables BAR0 and writes ``STALL_TIMEOUT`` and ``SPAD0`` again, with its configuration completions waiting at B's egress. ``CONT_CAUSE`` is cleared after the event and polled every 100 cycles: it stays clear, side B is never seen in reset and no second MSI-X write comes. After the partner resumes, B's ``STALL_TIMEOUT`` and ``SPAD0`` still hold the values written, so no second function reset came.
    * - ``test_stall_drops_chosen_piece_and_holds_its_tag``
-     - side B with Extended Tag Field Enable clear and side A's T of 20 us. A 512-byte read of host A follows the stalled write directly, with nothing else queued, so its piece is chosen when TX B stops on the write's last beat. The read gets one CA, and no piece leaves TX B. After re-arm, 32 reads of 64 bytes are held at the far completer: 31 distinct tags are used, and the 32nd piece must take the missing tag more than 2T after the earliest event cycle and at most 2(T + T/8) plus 64 cycles after the latest.
+     - side B with Extended Tag Field Enable clear and side A's T of 20 us. A 512-byte read of host A follows the stalled write directly, with nothing else queued and no other write, and TX B stops on the write's second-to-last beat. The read gets one CA, and no piece leaves TX B. After re-arm, 32 reads of 64 bytes are held at the far completer: 31 distinct tags are used, and the 32nd piece must take the missing tag more than 2T after the earliest event cycle and at most 2(T + T/8) plus 64 cycles after the latest.
+   * - ``test_stall_sends_chosen_piece_behind_last_beat``
+     - the same read with TX B stopped on the write's last beat. The read gets one CA, and exactly its piece leaves TX B after the partner resumes, with side B's Requester ID from before the event. The far completer answers it, and once that completion has been taken on RX B, 32 held reads of 64 bytes must get all 32 tags within 2,000 cycles and before T has passed since the piece was sent.
    * - ``test_stall_condition_rearmed_by_link_down``
-     - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. When the partner resumes, only the completion on the port may leave TX B.
+     - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. At that event TX B must present the first completion, a single beat, so when the partner resumes exactly the completions of the first two configuration writes leave TX B and the third is dropped.
 
 Containment races (``test_cont_races.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
