@@ -446,7 +446,8 @@ async def test_stall_condition_rearmed_by_link_down(dut):
     """TX B stops inside a write and its partner keeps tready low through a link down and up of side B. Once host
     B has enabled BAR0 and written STALL_TIMEOUT again, with its configuration completions waiting at the egress,
     a second stall event is recorded within STALL_TIMEOUT plus 1 us, because the link down re-armed the stall
-    condition. After the partner resumes the bridge re-arms with the six writes counted."""
+    condition. The first completion is then on the port as a single beat, so after the partner resumes exactly
+    it and the one chosen to follow it leave TX B, and the bridge re-arms with the six writes counted."""
     what = "TX B stopped through a link down"
     env = await start(dut, "stall_rearm_link_agate", watchdog=600_000)
     stall = MidWriteStall(env, env.b, 1)
