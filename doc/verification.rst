@@ -593,7 +593,7 @@ These tests place an event or a register write at a chosen cycle against a TLP o
    * - ``test_flr_late_completion_dropped``
      - far FLR with three pieces outstanding at B (two held, one never answered, far Extended Tag Field Enable clear): one CA each. After re-arm 40 reads never take a held tag, the unanswered piece's tag is not used within 2T of its header, the late completions are dropped without a log or count, and 32 reads held at once then use every tag and get their data
    * - ``test_link_down_at_completion_grant``
-     - link B down at each cycle from twelve before to five after the cycle in which TX A takes the answer's first completion (measured in a round without an event, no backpressure): one answer per read, a synthesized one never before the event, and real data only if it started by the event's boundary or as the one TLP that may follow it. Real data that starts after the boundary while TX A had no TLP on the port at the boundary had nothing to be chosen to follow, so it counts as built after the event and fails. The sweep must reach both CA and real data
+     - link B down at each cycle from twelve before to five after the cycle in which TX A takes the answer's first completion (measured in a round without an event, no backpressure): one answer per read, a synthesized one never before the event, and real data only if it started by the event's boundary or as the one TLP that may follow it. With no TLP on TX A's port at the boundary, a TLP chosen before the event is presented by the cycle after the boundary, so real data starting later counts as built after the event and fails. The sweep must reach both CA and real data
    * - ``test_link_down_at_last_part``
      - a 1 KB read in four pieces of 64-byte far completions, link B down 1 to 9 cycles after the header of its last part is taken on RX B, all-ones mode: the same checks
    * - ``test_flr_between_split_completions``
