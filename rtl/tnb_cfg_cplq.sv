@@ -61,12 +61,17 @@ module tnb_cfg_cplq
     logic        has_data;
     logic        two_dw;
     logic        keep;
-    logic        fixed_id;
-    logic [15:0] completer_id;
     logic [63:0] data;
   } cpl_entry_t;
 
+  // Completer ID of a request behind an Initiate FLR
+  typedef struct packed {
+    logic        fixed;
+    logic [15:0] completer_id;
+  } cpl_id_t;
+
   localparam int ENTRY_W = $bits(cpl_entry_t);
+  localparam int ID_W = $bits(cpl_id_t);
   localparam int CPL_COUNT_W = $clog2(LOCAL_CPL_DEPTH + 1);
   localparam logic [11:0] DEFAULT_BYTE_COUNT = 12'd4;
   localparam logic [LENGTH_W-1:0] LENGTH_ONE = 10'd1;
@@ -122,6 +127,13 @@ module tnb_cfg_cplq
   cpl_entry_t head_entry;
   logic [ENTRY_W-1:0] head_bits;
   logic cpl_full;
+  cpl_id_t push_id;
+  cpl_id_t head_id;
+  logic [ID_W-1:0] head_id_bits;
+  logic id_head_valid;
+  logic id_full;
+  logic [CPL_COUNT_W-1:0] id_count;
+  logic [CPL_COUNT_W-1:0] id_free;
   logic [CPL_COUNT_W-1:0] cpl_count;
   logic [CPL_COUNT_W-1:0] cpl_free;
 
@@ -141,9 +153,10 @@ module tnb_cfg_cplq
     push_entry.two_dw        = (i_push_length == LENGTH_TWO);
     push_entry.data          = i_push_data;
     push_entry.keep          = i_push_keep;
-    push_entry.fixed_id      = i_push_fixed_id;
-    push_entry.completer_id  = i_push_id;
   end
+
+  assign push_id.fixed = i_push_fixed_id;
+  assign push_id.completer_id = i_push_id;
 
   logic cpl_head_valid;
   logic cpl_pop;
@@ -165,6 +178,26 @@ module tnb_cfg_cplq
   );
 
   assign head_entry = cpl_entry_t'(head_bits);
+
+  // The kept IDs ride in a FIFO of their own beside the entries, in step with them, which keeps
+  // each array of flops within 4,096 bits.
+  tnb_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(LOCAL_CPL_DEPTH)
+  ) u_id_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_push),
+      .i_data (push_id),
+      .i_pop  (cpl_pop),
+      .o_valid(id_head_valid),
+      .o_data (head_id_bits),
+      .o_full (id_full),
+      .o_count(id_count),
+      .o_free (id_free)
+  );
+
+  assign head_id = cpl_id_t'(head_id_bits);
 
   // COMPLETION DROP
   // On a drop every completion in the queue, in this cycle's push and in the stage before it is
@@ -232,7 +265,7 @@ module tnb_cfg_cplq
     end
 
     cpl_dw1               = '0;
-    cpl_dw1.completer_id  = head_entry.fixed_id ? head_entry.completer_id : i_id;
+    cpl_dw1.completer_id  = head_id.fixed ? head_id.completer_id : i_id;
     cpl_dw1.status        = head_entry.status;
     cpl_dw1.byte_count    = head_entry.byte_count;
 
@@ -331,7 +364,7 @@ module tnb_cfg_cplq
       write_ptr_nxt = free_ptr_nxt + SLOT_W'(msg_chosen_nxt);
       take_ptr_nxt  = write_ptr_nxt;
       pending_nxt   = '0;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < 3; k++) begin
         if (2'(k) < msg_chosen_nxt) begin
           pending_nxt[slot_r[free_ptr_nxt+SLOT_W'(k)]] = 1'b1;
         end
@@ -395,6 +428,11 @@ module tnb_cfg_cplq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_id_fifo_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      id_head_valid == cpl_head_valid && id_full == cpl_full && id_count == cpl_count
+      && id_free == cpl_free);
+
   a_cpl_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !cpl_full || i_cpl_pop);
 
