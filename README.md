@@ -36,7 +36,7 @@ Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on eac
 - BAR0 register file: identification, error log and counters, segment tables and requester-ID table, with table writes ordered exactly with the lookups of the same RX stream.
 - Malformed, unsupported, poisoned and refused TLPs handled as the error table of the specification gives, with Device Status bits and ERR_COR, ERR_NONFATAL and ERR_FATAL messages.
 - Far credit gating on cumulative counters with infinite flags, and the non-posted grant toward the controller.
-- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the egress had already chosen the read's first completion), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished.
+- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the egress had already chosen the read's first completion), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished. Configuration requests taken behind an Initiate Function Level Reset write are held through its reset and completed after it with the Completer ID from before it. An egress stall finishes only the TLP on the stalled port (and the one behind its last beat), drops and counts the rest, and is raised once until TX takes a header again or the link goes down.
 - Doorbells, scratchpads and MSI-X per side: peer doorbell and scratchpad writes travel the posted queue and are applied behind the writes sent before them, so the interrupt never passes its data. MSI-X table, PBA, vector and function masks.
 - A C header for the BAR0 map (`sw/tnb_regs.h`), checked by `make test` against the offsets of the specification.
 
@@ -100,7 +100,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives. One answer per read is proved only given that a first piece is issued only on a tag whose read is free, which is asserted in simulation but not proved, and without that it is checked to depth 10 (bounded). `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The stall tests tell the scoreboard how many TLPs may follow from the beat on the stalled port, and `test_cont_stall.test_stall_condition_rearmed_by_link_down` checks the case of two. After every other event the scoreboard lets only the first TLP after the boundary be one from before the event, so a test that holds a TX across such an event with these TLPs would report the second one. No test run so far does this.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The tests that cross this window send Initiate FLR writes only.
+- The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The sweeps of `test_cont_corners` that cross this window with a configuration read or a BAR0 write bypass the model and build their expected answers from the specification.
 - For an Initiate FLR the controller model keeps the non-posted TLPs that its host queued on grants received before the reset and sends them after it, which the specification does not allow (Reset). With configuration reads queued across the reset, a probe saw the model count more than 32 unused grants. No test in `make test` queues requests across an Initiate FLR reset.
 - Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR, the configuration requests held through its reset and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout has not been run.
 - `.ci/run` takes about 18 minutes here (1,099 s for the six checks), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes.
