@@ -747,7 +747,7 @@ The FIFO and ordered-queue property modules share one tracked-entry module (``tn
 
 The ordering proof and the induction proof of one answer per read carry invariants of their own (``h_`` assertions in the property modules), which are proved with the properties and run as concurrent assertions in simulation too:
 
-- In ``tnb_ord`` the tracked write is the pushed-number FIFO entry that ``write_ahead_r`` counts from its head, unretired and not passed by the retire pointer. The entries of that FIFO are unretired and increase from the retire pointer, and only numbers between the retire pointer and the numbering carry a retired flag. A tracked read or completion that must wait for the tracked write sits in its queue slot with its eligible flag clear and its stamp at most half the ring ahead of the retire pointer. The harness counts agree with the design's counts and pointers.
+- In ``tnb_ord`` the tracked write is the pushed-number FIFO entry that ``write_ahead_r`` counts from its head, unretired and not passed by the retire pointer. The entries of that FIFO are unretired and increase from the retire pointer, and only numbers between the retire pointer and the numbering carry a retired flag. A tracked read or completion that must wait for the tracked write sits in its queue slot with its eligible flag clear and its stamp at most half the ring ahead of the retire pointer. The stamp window of a completion (at most one number ahead of the numbering) is required only while it is held behind writes, that is without the bypass bit and pushed outside an event. A bypass completion can carry any stamp, so its stamp says nothing about the numbering. The harness counts agree with the design's counts and pointers.
 - In ``tnb_npt_tags`` a read is picked for a descriptor only while nothing of it is offered, taken or answered, and its descriptor follows a cycle later while it is queued. Nothing is offered or taken while a read waits for data or for its descriptor, and an answer is counted only while the read is queued or free. A recall leaves the read waiting for a new descriptor with the synthesized kind, which it keeps until its tag is issued again.
 
 The harness settles whether the tracked write comes before a tracked entry's stamp when the later of the two is picked, while both numbers are close to the numbering, and keeps the result. Comparing stored numbers later gives false failures once the numbering has wrapped past the stamp, which a bounded run at a 4-bit arrival number showed.
@@ -761,7 +761,8 @@ The times are from the last full run of ``make formal``, which took 4 minutes 19
 What is not proved:
 
 - Ordering in ``tnb_ord`` is proved at the two reduced sizes, not at the package sizes (7-bit arrival numbers, 32 headers, 32 reads and 128 completions). At the package sizes the properties and invariants run in every simulation.
-- The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one and a completion's stamp trails it by at most four. These windows follow the design notes and are not checked in simulation.
+- The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one, and the stamp of a completion without the bypass bit trails it by at most four or leads it by one. The proof holds only under these two windows. rx and the tag tracker do not guarantee them by construction, and nothing proves them. They follow the design notes and are assertions in simulation (``a_stamps_legal``).
+- A completion with the bypass bit has no stamp window, because rx does not bound it. An answer that is synthesized (after an event or a timeout) or carries UR or CA keeps the zero stamp its read was given at its opening, or the stamp of an older completion part. In ``test_cont.test_hot_reset_and_flr_each_side_mid_traffic`` the answers synthesized after the Function Level Reset of side B are pushed with stamp 0 while the numbering is at 97, which on the 128-number ring reads as 31 numbers ahead. The proof leaves these stamps free, and the queue makes such a completion eligible at its push whatever its stamp.
 - Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
 - One answer per read is proved without a bound only given that a first piece is issued only on a tag whose read is free (``open_free``). That is the tracker's own tag ownership, a read's head tag being held while the read is open, and it is an assertion in simulation but not proved. Without it the induction needs invariants over the tag states (a head tag held, and pinned once its read has an answer, for as long as the read is open) and over the timeout wheel. An attempt with the tag invariants at 4 tags stopped at a tag that is expired and leaves quarantine in the same cycle, which the wheel's timing rules out but the induction does not know, so the unconditional check stays bounded at depth 10 with 128 tags. Both forms assume the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order, a descriptor taken only once it was given, only once and only while its read is queued, and a first completion chosen only for an answer taken and not recalled).
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.

@@ -375,10 +375,12 @@ module tnb_ord_props
       && (!(write_pending_r && np_after_r) || (!i_np_eligible[np_slot]
       && (write_offset < np_distance) && (np_distance <= ARRIVAL_W'(ARRIVALS / 2)))));
 
+  // Only a completion held behind writes is kept to the stamp window. A bypass stamp can lie
+  // anywhere on the ring (see the input rules).
   assign cpl_kept = !cpl_tracked_r || ((cpl_ahead_r < cpl_held_r)
-      && (i_cpl_entry[cpl_slot].stamp == cpl_stamp_r) && (cpl_left_r <= HELD_W'(1))
-      && ((cpl_left_r == '0) || ((cpl_stamp_r == number_r + 1'b1)
-      && (!cpl_ordered_r || !i_cpl_eligible[cpl_slot])))
+      && (i_cpl_entry[cpl_slot].stamp == cpl_stamp_r)
+      && (!cpl_ordered_r || ((cpl_left_r <= HELD_W'(1))
+      && ((cpl_left_r == '0) || ((cpl_stamp_r == number_r + 1'b1) && !i_cpl_eligible[cpl_slot]))))
       && (!(cpl_ordered_r && write_pending_r && cpl_after_r) || (!i_cpl_eligible[cpl_slot]
       && (write_offset < cpl_distance) && (cpl_distance <= ARRIVAL_W'(ARRIVALS / 2)))));
 
@@ -395,11 +397,17 @@ module tnb_ord_props
 
   // INPUT RULES
   // rx numbers a write, pushed or dropped, only with header room, and the egress pops only
-  // shown heads and retires writes it has popped. The stamp windows are proof constraints
-  // only: rx stamps a read with the count of writes that passed S3 (at most one not yet
-  // numbered) and a completion part with the count when it passed S3.
+  // shown heads and retires writes it has popped. rx stamps a read with the count of writes
+  // that passed S3 (at most one not yet numbered) and a completion part with the count when
+  // it passed S3. A completion with the bypass bit has no stamp window, because a synthesized
+  // answer carries the zero stamp of its read's opening or the stamp of an older part.
+  localparam int CPL_STAMP_LAG = 4;  // numbers a completion stamp may trail the numbering
+
   logic                 writer_legal;
   logic                 reader_legal;
+  logic [ARRIVAL_W-1:0] np_stamp_lead;
+  logic [ARRIVAL_W-1:0] cpl_stamp_lag;
+  logic                 stamps_legal;
 
   assign writer_legal = !(i_p_hdr_valid && i_p_drop) && (!numbered || (i_p_hdr_free != '0))
       && (!i_event || i_src_fail || i_dst_fail);
@@ -407,20 +415,14 @@ module tnb_ord_props
       && (!i_np_pop || i_np_shown) && (!i_ans_pop || i_ans_valid)
       && (!i_cpld_pop || i_cpld_shown) && (!i_np_head_issued || i_np_shown);
 
-`ifdef FORMAL
-  localparam int CPL_STAMP_LAG = 4;  // numbers a completion stamp may trail the numbering
-
-  logic [ARRIVAL_W-1:0] np_stamp_lead;
-  logic [ARRIVAL_W-1:0] cpl_stamp_lag;
-  logic                 stamps_legal;
-
   assign np_stamp_lead = i_np_stamp - number_r;
   assign cpl_stamp_lag = number_r - i_cpld_stamp;
   assign stamps_legal = (!i_np_valid || ((np_stamp_lead <= ARRIVAL_W'(1))
-      && (np_held_r < HELD_W'(NP_DEPTH)))) && (!i_cpld_valid
-      || (((cpl_stamp_lag <= ARRIVAL_W'(CPL_STAMP_LAG)) || (cpl_stamp_lag == '1))
+      && (np_held_r < HELD_W'(NP_DEPTH)))) && (!i_cpld_valid || ((i_cpld_bypass
+      || (cpl_stamp_lag <= ARRIVAL_W'(CPL_STAMP_LAG)) || (cpl_stamp_lag == '1))
       && (cpl_held_r < HELD_W'(CPL_DEPTH))));
 
+`ifdef FORMAL
   // Proofs start in reset
   logic first_cycle_r = 1'b1;
 
@@ -454,6 +456,9 @@ module tnb_ord_props
 
   a_reader_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reader_legal);
+
+  a_stamps_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stamps_legal);
 
   a_np_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) np_ordered);
