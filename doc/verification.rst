@@ -709,7 +709,7 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - ``tnb_fifo``, depth 4 and depth 3, width 8
      - prove, ``abc pdr``
      - passed
-     - 4 s (both sizes side by side)
+     - 1 s (both sizes side by side)
    * - a tracked entry is offered only after the retire pointer has stepped to its stamp (bypass or an event excepted), leaves in push order, and is offered once its stamp is passed
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
@@ -719,22 +719,22 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 9 s and 55 s (side by side)
+     - 7 s and 76 s (side by side)
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 37 s
+     - 20 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 114 s
+     - 83 s
    * - the same, given that a first piece is issued only on a tag whose read is free
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 46 s
+     - 32 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
@@ -756,7 +756,7 @@ The harness settles whether the tracked write comes before a tracked entry's sta
 
 Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
 
-The times are from the last full run of ``make formal``, which took 4 minutes 19 seconds of wall time, one ``.sby`` file at a time and with a simulation running on the same machine. The two tasks of one ``.sby`` file run side by side.
+The times are from the last full run of ``make formal``, which took 3 minutes 34 seconds of wall time, one ``.sby`` file at a time and with nothing else running on the machine. The two tasks of one ``.sby`` file run side by side.
 
 What is not proved:
 
