@@ -159,8 +159,9 @@ module tnb_egr_tx
       !i_link_cut;
   assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r;
 
-  // A chosen TLP whose header enters the slice in the event cycle is sent with the one on the port
-  assign chosen_dropped = i_link_failed && sel_valid_r && !header_load;
+  // A chosen TLP whose header enters the slice in the event cycle is sent with the one on the port.
+  // One discarded by an earlier event is not marked again, because it may be moving out this cycle.
+  assign chosen_dropped = i_link_failed && sel_valid_r && !sel_discard_r && !header_load;
 
   // The next TLP is decided once nothing is left to load of the current one after this cycle,
   // which is while its second-to-last beat is pushed, or every cycle for one-beat TLPs.
