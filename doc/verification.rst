@@ -692,9 +692,17 @@ The findings are listed in the design review. Parts of a finding that belong to 
 Formal
 ------
 
-Five units carry properties in ``dv/formal``. Each property module is bound to its unit, so the RTL is unchanged, and holds every property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. ``dv/formal/props.f`` adds the concurrent forms to the simulation build, where they run in every test. ``make formal`` runs each ``dv/formal/*.sby`` into ``build/formal``, prints one line per proof and writes ``build/status/formal``. A proof passes only when SymbiYosys reports PASS, so an error, a missing tool, a time-out or an undecided induction fails the target.
+Ten units carry properties in ``dv/formal``, one of them (``tnb_egr``, through ``tnb_egr_need_props.sv``) in simulation only. Each property module is bound to its unit, so the RTL is unchanged, and holds every property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. ``dv/formal/props.f`` adds the concurrent forms to the simulation build, where they run in every test. ``make formal`` runs each ``dv/formal/*.sby`` into ``build/formal``, prints one line per proof and writes ``build/status/formal``. A proof passes only when SymbiYosys reports PASS, so an error, a missing tool, a time-out or an undecided induction fails the target.
 
 Every proof starts in reset. The input constraints are the interface rules of the unit and are written next to the assumptions: pushes within the depth, pops of a present head, a retire pointer that moves by at most one number a cycle, and a tag issued only while one is ready. In simulation the same rules are assertions. The tracked write and entries are chosen by the prover, and in simulation the next one is tracked whenever the tracker is free.
+
+The egress and receive properties are phrased at the ports of the submodule that owns them, and the receive proofs run on the whole ``tnb_rx`` with the properties bound into it and into ``tnb_rx_beats``. Their input rules are:
+
+- ``tnb_egr_credit``: one grant at a time, only to a source shown ok, with its head advanced, and none in the cycle after a grant with payload. The far side never advertises more than half the counter range beyond the consumed count, a limit never falls back, and the infinite flags keep their value out of reset. A source's head is the one it named a cycle earlier (``need_dw`` if kept, ``need_dw_granted`` if advanced).
+- ``tnb_egr_tx``: one grant at a time, only while ``o_decide`` is high and never in a cycle of a cut or a discard. A staged TLP has the beats its Length asks for (1 to 64 DWs from a FIFO, at most 2 DWs inline). The port is cut (``i_link_cut``) only by a link reset or a link failure, and a failure by the side's own stall discards the chosen TLP (``i_link_failed``) without a cut, once until a header is taken or the link resets. Each payload FIFO is valid while a granted TLP owes it beats. The proof also assumes that the TLPs queued at once differ in DW2 bits 3:0, so that a header on the port names one of them.
+- ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free.
+
+In simulation the credit rules are checked from the third cycle without a grant after the limits last broke the limit rules, because tests set a limit below one already advertised and change the infinite flags, and the gate keeps a margin from the old limit through a run of header grants. The TX signature in simulation is Fmt, Type, Length and header DWs 2 and 3, and the payload is followed by its low byte. Two TLPs with the same signature queued across a cut would make the order check ambiguous there.
 
 .. list-table::
    :header-rows: 1
@@ -709,37 +717,62 @@ Every proof starts in reset. The input constraints are the interface rules of th
      - ``tnb_fifo``, depth 4 and depth 3, width 8
      - prove, ``abc pdr``
      - passed
-     - 1 s (both sizes side by side)
+     - 3 s (both sizes side by side)
    * - a tracked entry is offered only after the retire pointer has stepped to its stamp (bypass or an event excepted), leaves in push order, and is offered once its stamp is passed
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
      - passed
-     - 1 s (both side by side)
+     - under 1 s (both side by side)
    * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
      - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 7 s and 76 s (side by side)
+     - 39 s (both side by side)
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 20 s
+     - 24 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 83 s
+     - 72 s
    * - the same, given that a first piece is issued only on a tag whose read is free
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 32 s
+     - 29 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
      - passed
+     - 2 s
+   * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants; the unit's own consumed counters equal them; a source shown ok has credit for its head
+     - ``tnb_egr_credit``, the six sources of the egress
+     - prove, k-induction depth 4
+     - passed
+     - 61 s
+   * - a header on TX is the oldest granted TLP whose header has not left, or a later one only when every TLP before it was pending at a cut; tlast comes exactly on the beat the Length gives; each payload beat is the next beat of its own TLP (inline data, or the next beat of its FIFO in pop order); no FIFO beat is popped that no granted TLP owes; ``o_waiting`` is high while a granted TLP that was not cut has not left; no grant follows a grant with payload
+     - ``tnb_egr_tx``, the egress sources, with one discarding event at a time
+     - bmc, depth 13
+     - passed
+     - 78 s (both side by side)
+   * - the same, with two discarding events in consecutive cycles
+     - ``tnb_egr_tx``
+     - bmc, depth 13
+     - fails, known issue
+     - (with the task above)
+   * - a header is taken exactly from the beat that starts a TLP on RX; a payload beat is taken exactly when it belongs to a TLP whose header came after the last function reset, so the rest of a TLP cut by a reset is never paired with the next header
+     - ``tnb_rx`` (at the ports of ``tnb_rx_beats``)
+     - prove, ``abc pdr``
+     - passed
      - 1 s
+   * - every TLP taken on RX has exactly one outcome (posted queue, NP queue, completion path, cfg, or containment drop) unless a function reset discards it, configuration requests kept through the reset of an Initiate FLR included (counted apart from the other TLPs, replayed one a cycle once the reset ends, and dropped by a later event or link reset before their replay): outcomes never outnumber the TLPs taken, at most 5 wait besides the kept requests, and none waits 16 cycles after the last beat
+     - ``tnb_rx``
+     - bmc, depth 18
+     - passed
+     - 57 s
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
@@ -756,7 +789,7 @@ The harness settles whether the tracked write comes before a tracked entry's sta
 
 Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
 
-The times are from the last full run of ``make formal``, which took 3 minutes 34 seconds of wall time, one ``.sby`` file at a time and with nothing else running on the machine. The two tasks of one ``.sby`` file run side by side.
+The times are from the last full run of ``make formal``, which took 6 minutes 6 seconds of wall time, one ``.sby`` file at a time and with a simulation running on the same machine. The two tasks of one ``.sby`` file run side by side.
 
 What is not proved:
 
@@ -768,7 +801,15 @@ What is not proved:
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
 - The inductions read internal signals through the bind: the queue pointers, eligible flags and entries of ``tnb_ord_queue``, the arrival numbers, retired flags, pushed-number FIFO and header room of ``tnb_ord``, and the read states, picked read and taken flags of ``tnb_npt_reads``. A rename of those signals must be followed in the property modules, and a change of the read state encoding in ``tnb_npt_tags_props.sv``.
 - The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
-- ``tnb_rx``, ``tnb_egr``, ``tnb_npt_buf`` and ``tnb_npt_emit`` have no proofs.
+- The egress TX proof is bounded at depth 13, which covers a one-beat TLP and a TLP of four payload beats through the TX register slice with cuts around them. The repeated failure shows at step 6. Each further step roughly doubles the solver time, ``abc pdr`` did not converge within ten minutes, and k-induction at depth 8 failed on unreachable values of the unit's discard flag (before the TX register slice). Invariants on the unit's registers were not added.
+- With two events in consecutive cycles that each fail this side and discard its chosen TLP (for example a link down and then a hot reset of the same side, which ``tnb_cont`` can report), the TX unit sets its discard flag again in the cycle it discards the chosen TLP. The flag stays set with no TLP chosen, and the next TLP chosen, once grants resume, is discarded without being sent. The task ``repeated_failure`` shows this and is listed in ``dv/known_issues.txt``.
+- The credit proof takes the head sizes from the sources' ``need_dw`` outputs, for every Length up to 1023 DWs. That these sizes match the granted headers (the Length, or zero without data) is checked only in simulation, by ``tnb_egr_need_props.sv`` bound into ``tnb_egr``, which has no formal form.
+- The credit induction reads the gate's registered margins and per-source sums as invariants, so a rename of those signals must be followed in ``tnb_egr_credit_props.sv``.
+- The TX properties check the order of headers by signature and the payload by its low bits. The tag written into a read header, tkeep and the header bits outside the signature are not checked by this proof.
+- Only the TX unit is proved. The sources, their drops of staged TLPs on an event, and the stall timer of ``tnb_egr`` are not, so "dropped only in a cut" is shown for a TLP once the arbiter has chosen it.
+- The receive outcome property is bounded at depth 18, which holds a full pipeline of five configuration requests through the reset of an Initiate FLR and their replay, but only a short run of traffic ahead of the 16-cycle drain window. With the kept requests ``abc pdr`` did not converge within seven minutes and k-induction at depth 12 fails on unreachable states.
+- The receive outcome property counts outcomes and does not match them to their TLP, so a lost TLP and a duplicated one in the same window would cancel. The drain bound of 16 cycles covers two configuration writes in a row and the replay of five kept requests, and the specification gives no figure. The model of the kept requests follows the replay of one request a cycle in ``tnb_rx``, so a change of that timing must be followed in ``tnb_rx_props.sv``.
+- ``tnb_npt_buf`` and ``tnb_npt_emit`` have no proofs.
 
 Mutation
 --------

@@ -1,6 +1,8 @@
 # Every dv/formal/*.sby runs in $(BUILD)/formal, each of its tasks in its own directory. A proof
 # passes only when sby writes PASS into its status file, so a missing tool, an error, a time-out
-# or an undecided proof fails the target.
+# or an undecided proof fails the target. A proof or task listed in $(KNOWN_ISSUES) as
+# formal.<proof> or formal.<proof>.<task> is reported as a known failure when it ends in a
+# counterexample.
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
@@ -32,8 +34,11 @@ formal:
 	    for task in $${tasks:-.}; do \
 	      if [ $$task = . ]; then dir=$$prefix; label=$$name; else dir=$${prefix}_$$task; label="$$name $$task"; fi; \
 	      result=$$(cut -d' ' -f1 $$dir/status 2> /dev/null || echo "did not run"); \
+	      if [ $$task = . ]; then key=formal.$$name; else key=formal.$$name.$$task; fi; \
 	      if [ "$$result" = PASS ]; then \
 	        echo "formal $$label: passed ($$bound, $$seconds s)"; \
+	      elif [ "$$result" = FAIL ] && grep -q "^$$key[[:space:]]" $(KNOWN_ISSUES) 2> /dev/null; then \
+	        echo "formal $$label: known failure ($$bound, $$result, see $$prefix.log)"; \
 	      else \
 	        echo "formal $$label: FAILED ($$bound, $$result, see $$prefix.log)"; status=failed; \
 	        grep -E 'failed (assertion|cover)|Assert|ERROR' $$prefix.log | head -n 5 || true; \

@@ -69,7 +69,7 @@ make -k lint elab formal mutants test coverage
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation and synthesis builds, waivers in `dv/lint.vlt` and the Makefile, each with its reason |
 | `make elab` | Yosys reads both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of ordering, tag ownership, one answer per read and the containment re-arm rules at small sizes (`dv/formal`), whose concurrent forms also run in every simulation |
+| `make formal` | SymbiYosys proofs of ordering, tag ownership, one answer per read, the containment re-arm rules, the egress credit gate and TX order, and the receive outcomes and reset cut at small sizes (`dv/formal`), whose concurrent forms also run in every simulation |
 | `make test` | every cocotb module in `dv/tests` on the Verilator build of `tnb_top` (of their unit for `test_npt` and `test_wheel`), from random initial state |
 | `make coverage` | with `make test`: line and branch coverage of `rtl/` (at least 90 % each) and every cover point of the test plan, exclusions in `dv/coverage/exclusions.txt` with their reasons |
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail in simulation (at most two rows waived as equivalent, each with its reason) |
@@ -97,7 +97,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
-- The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and only under stamp windows for reads and for completions without the bypass bit, which rx and the tag tracker do not guarantee by construction and which are asserted in simulation only. One answer per read is proved only given that a first piece is issued only on a tag whose read is free, which is asserted in simulation but not proved, and without that it is checked to depth 10 (bounded). `tnb_rx`, `tnb_egr`, `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
+- The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and only under stamp windows for reads and for completions without the bypass bit, which rx and the tag tracker do not guarantee by construction and which are asserted in simulation only. One answer per read is proved only given that a first piece is issued only on a tag whose read is free, which is asserted in simulation but not proved, and without that it is checked to depth 10 (bounded). The egress TX order and framing are checked to depth 13 and the receive outcomes to depth 18 (bounded). Of the egress only the credit gate and the TX unit are proved, and `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
 - While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The stall tests tell the scoreboard how many TLPs may follow from the beat on the stalled port, and `test_cont_stall.test_stall_condition_rearmed_by_link_down` checks the case of two. After every other event the scoreboard lets only the first TLP after the boundary be one from before the event, so a test that holds a TX across such an event with these TLPs would report the second one. No test run so far does this.
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The sweeps of `test_cont_corners` that cross this window with a configuration read or a BAR0 write bypass the model and build their expected answers from the specification.
