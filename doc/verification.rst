@@ -722,42 +722,42 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
      - passed
-     - under 1 s (both side by side)
+     - 1 s (both side by side)
    * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
      - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 39 s (both side by side)
+     - 42 s (both side by side)
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 24 s
+     - 20 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 72 s
+     - 67 s
    * - the same, given that a first piece is issued only on a tag whose read is free
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 29 s
+     - 28 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
      - passed
-     - 2 s
+     - 1 s
    * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants; the unit's own consumed counters equal them; a source shown ok has credit for its head
      - ``tnb_egr_credit``, the six sources of the egress
      - prove, k-induction depth 4
      - passed
-     - 61 s
+     - 47 s
    * - a header on TX is the oldest granted TLP whose header has not left, or a later one only when every TLP before it was pending at a cut; tlast comes exactly on the beat the Length gives; each payload beat is the next beat of its own TLP (inline data, or the next beat of its FIFO in pop order); no FIFO beat is popped that no granted TLP owes; ``o_waiting`` is high while a granted TLP that was not cut has not left; no grant follows a grant with payload
      - ``tnb_egr_tx``, the egress sources, with one discarding event at a time
      - bmc, depth 13
      - passed
-     - 78 s (both side by side)
+     - 84 s (both side by side)
    * - the same, with two discarding events in consecutive cycles
      - ``tnb_egr_tx``
      - bmc, depth 13
@@ -772,7 +772,7 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - ``tnb_rx``
      - bmc, depth 18
      - passed
-     - 57 s
+     - 64 s
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
@@ -789,7 +789,7 @@ The harness settles whether the tracked write comes before a tracked entry's sta
 
 Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
 
-The times are from the last full run of ``make formal``, which took 6 minutes 6 seconds of wall time, one ``.sby`` file at a time and with a simulation running on the same machine. The two tasks of one ``.sby`` file run side by side.
+The times are from the last full run of ``make formal``, which took 5 minutes 57 seconds of wall time, one ``.sby`` file at a time and with a simulation running on the same machine. The two tasks of one ``.sby`` file run side by side.
 
 What is not proved:
 
