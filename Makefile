@@ -36,6 +36,7 @@ help:
 	@echo "make test MODULE=test_x [TESTCASE=name] [WAVES=1]"
 	@echo "make coverage    after make test, or after it on the same command line"
 	@echo "make formal | model | synth | pnr | mutants [MUTANTS='m01 m02'] | clean"
+	@echo "make pnr-report | gate-x [GATE_STAGE=synth] | gate-x-top | gate-top    after make pnr or make synth"
 
 # LINT
 # slang runs with every warning enabled except these:
@@ -237,6 +238,7 @@ endif
 
 # SYNTHESIS AND LAYOUT
 include syn/synth.mk
+include dv/gate/gate.mk
 
 # FORMAL
 include dv/formal/formal.mk

@@ -36,3 +36,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# LAYOUT HOOKS
+export PRE_CTS_TCL = $(TNB_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TNB_ROOT)/syn/pnr_hold.tcl
+export POST_FINAL_REPORT_TCL = $(TNB_ROOT)/syn/pnr_timing.tcl

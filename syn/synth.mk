@@ -9,10 +9,13 @@ SYN_UNITS := u_rx_a u_rx_b u_xlat_a u_xlat_b u_ord_ab u_ord_ba u_npt_ab u_npt_ba
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(or $(JOBS),2)
 
-# The full design is past the size that routes on one machine, so layout runs unit by unit
-PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt tnb_cfg tnb_egr
+# The full design is past the size that routes on one machine, so layout runs unit by unit.
+# A unit past PNR_CELL_LIMIT cells after synthesis is laid out only at the reduced size
+# that PNR_PARAMS_<unit> sets through its parameters (pairs of name and value).
+PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt tnb_cfg tnb_egr tnb_cont tnb_msg
+PNR_CELL_LIMIT ?= 40000
 
-.PHONY: synth pnr syn-flow-check
+.PHONY: synth pnr pnr-report syn-flow-check
 
 syn-flow-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -40,21 +43,42 @@ synth: syn-flow-check $(SYN_DIR)/timing.tcl
 	@echo "synth: paths in $(SYN_REPORTS)/tnb_timing_wc.rpt"
 	@[ "$$(cat $(SYN_REPORTS)/tnb_timing_status)" = passed ]
 
-# Layout of each unit through the finish stage, outside CI. The reset is cut in the
-# synthesis SDC because its net is unbuffered until placement. The cut is lifted in the
-# floorplan SDC, which every later stage reads, so the reset is timed from placement on.
+# Layout of each unit through the finish stage, outside CI, then the table of figures. A
+# unit that fails does not stop the others, and the table fails on its missing figures.
 pnr: syn-flow-check | $(SYN_DIR)
-	@for design in $(PNR_DESIGNS); do \
-	  flow="$(SYN_FLOW) DESIGN_NAME=$$design DESIGN_NICKNAME=$$design"; \
-	  sdc=$(SYN_DIR)/results/asap7/$$design/base/2_floorplan.sdc; \
-	  lift='unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]'; \
-	  echo "pnr $$design"; \
-	  $$flow floorplan > $(SYN_DIR)/pnr_$$design.log 2>&1 \
-	    || { echo "pnr $$design: FAILED ($(SYN_DIR)/pnr_$$design.log)"; exit 1; }; \
-	  grep -qxF "$$lift" $$sdc || echo "$$lift" >> $$sdc; \
-	  $$flow finish >> $(SYN_DIR)/pnr_$$design.log 2>&1 \
-	    || { echo "pnr $$design: FAILED ($(SYN_DIR)/pnr_$$design.log)"; exit 1; }; \
-	done
+	@status=0; \
+	for design in $(PNR_DESIGNS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$design || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(SYN_DIR) $(PNR_DESIGNS) && exit $$status
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(SYN_DIR) $(PNR_DESIGNS)
+
+# The reset is cut in the synthesis SDC because its net is unbuffered until placement. The
+# cut is lifted in the floorplan SDC, which every later stage reads, so the reset is timed
+# from placement on.
+PNR_FLOW = $(SYN_FLOW) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) \
+	$(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(1))')
+PNR_LIFT := unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]
+
+pnr-unit-%: syn-flow-check | $(SYN_DIR)
+	@echo "pnr $*$(if $(PNR_PARAMS_$*), at $(PNR_PARAMS_$*))"
+	@log=$(SYN_DIR)/pnr_$*.log; \
+	$(call PNR_FLOW,$*) synth > $$log 2>&1 \
+	  || { echo "pnr $*: synthesis FAILED ($$log)"; exit 1; }; \
+	cells=$$(awk '/ cells$$/ {count = $$1} END {print count}' \
+	  $(SYN_DIR)/reports/asap7/$*/base/synth_stat.txt); \
+	[ -n "$$cells" ] || { echo "pnr $*: no cell count in synth_stat.txt"; exit 1; }; \
+	echo "pnr $*: $$cells cells after synthesis"; \
+	[ $$cells -le $(PNR_CELL_LIMIT) ] \
+	  || { echo "pnr $*: FAILED, past $(PNR_CELL_LIMIT) cells, and PNR_PARAMS_$* sets no smaller size"; exit 1; }; \
+	$(call PNR_FLOW,$*) floorplan >> $$log 2>&1 \
+	  || { echo "pnr $*: floorplan FAILED ($$log)"; exit 1; }; \
+	sdc=$(SYN_DIR)/results/asap7/$*/base/2_floorplan.sdc; \
+	grep -qxF '$(PNR_LIFT)' $$sdc || echo '$(PNR_LIFT)' >> $$sdc; \
+	$(call PNR_FLOW,$*) finish >> $$log 2>&1 \
+	  || { echo "pnr $*: FAILED ($$log)"; exit 1; }
 
 # TIMING SCRIPT
 # Run inside the flow's OpenROAD with its corners loaded. Registers are attributed to a

@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+
+import argparse
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+CLOCK = "i_clk"
+RESET = "i_rst_n"
+PERIOD_PS = 1739
+
+# Every 1-bit output is control, and so is a wider one named for a handshake or a release
+CONTROL_NAME = re.compile(r"valid|ready|grant|last|irq|pop|free|_en$")
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\w$\\.\[\]]+)\s*;")
+
+
+class NetlistError(Exception):
+    pass
+
+
+def read_ports(netlist, top):
+    ports = []
+    inside = False
+    with open(netlist) as handle:
+        for line in handle:
+            if not inside:
+                inside = re.match(rf"\s*module\s+{re.escape(top)}\s*\(", line) is not None
+                continue
+            if line.strip().startswith("endmodule"):
+                break
+            if match := PORT.match(line):
+                direction, msb, lsb, name = match.groups()
+                if direction == "inout":
+                    raise NetlistError(f"inout port {name} in {top}")
+                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+                ports.append((direction, name, width))
+    if not inside:
+        raise NetlistError(f"no module {top} in {netlist}")
+    names = [name for _, name, _ in ports]
+    for needed in (CLOCK, RESET):
+        if needed not in names:
+            raise NetlistError(f"{top} has no port {needed}")
+    return ports
+
+
+def testbench(top, ports, reset_cycles, check_cycles):
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in (CLOCK, RESET)]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    control = [(name, width) for name, width in outputs if width == 1 or CONTROL_NAME.search(name)]
+    if not control:
+        raise NetlistError(f"{top} has no control output")
+    lines = ["`timescale 1ps / 1ps", "module tnb_gate_x_tb;", f"  reg {CLOCK} = 1'b0;", f"  reg {RESET} = 1'b0;"]
+
+    # PORTS
+    for name, width in inputs:
+        lines.append(f"  reg [{width - 1}:0] {name} = '0;")
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] {name};")
+    connections = [f"      .{name}({name})" for _, name, _ in ports]
+    lines += [f"  {top} dut (", ",\n".join(connections), "  );", ""]
+
+    # CLOCK AND RESET
+    lines += [
+        f"  always #{PERIOD_PS // 2} {CLOCK} = ~{CLOCK};",
+        "  integer cycle;",
+        "  integer unknown = 0;",
+        "  initial begin",
+        f"    repeat ({reset_cycles}) @(posedge {CLOCK});",
+        f"    #1 {RESET} = 1'b1;",
+        "  end",
+        "",
+    ]
+
+    # CHECKS
+    # The check starts in the last cycle of reset and samples at the falling edge.
+    lines += [
+        "  initial begin",
+        f"    repeat ({reset_cycles - 1}) @(posedge {CLOCK});",
+        f"    for (cycle = 0; cycle <= {check_cycles}; cycle = cycle + 1) begin",
+        f"      @(negedge {CLOCK});",
+    ]
+    for name, _ in control:
+        lines.append(f"      if (^{name} === 1'bx) begin")
+        lines.append(f'        $display("unknown %0s = %b, %0d cycles after reset", "{name}", {name}, cycle);')
+        lines.append("        unknown = unknown + 1;")
+        lines.append("      end")
+    lines += [
+        "    end",
+        f'    $display("checked {len(control)} control outputs of {len(outputs)} for {check_cycles} cycles after '
+        f'{reset_cycles} cycles of reset");',
+        '    if (unknown == 0) $display("X-RESET PASSED");',
+        '    else $display("X-RESET FAILED with %0d unknown samples", unknown);',
+        "    $finish;",
+        "  end",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines), [name for name, _ in control]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Netlist from X through reset, with the control outputs checked for X and Z")
+    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--models", type=Path, nargs="+", required=True)
+    parser.add_argument("--reset-cycles", type=int, default=32)
+    parser.add_argument("--check-cycles", type=int, default=64)
+    arguments = parser.parse_args()
+
+    try:
+        ports = read_ports(arguments.netlist, arguments.top)
+        text, control = testbench(arguments.top, ports, arguments.reset_cycles, arguments.check_cycles)
+    except (OSError, NetlistError) as error:
+        print(f"gate-x {arguments.top}: FAILED, {error}")
+        return 1
+    arguments.work.mkdir(parents=True, exist_ok=True)
+    bench = arguments.work / "tnb_gate_x_tb.v"
+    bench.write_text(text)
+    (arguments.work / "control_outputs.txt").write_text("\n".join(control) + "\n")
+    for model in arguments.models:
+        if not model.is_file():
+            print(f"gate-x {arguments.top}: FAILED, missing model {model}")
+            return 1
+
+    start = time.time()
+    image = arguments.work / "sim.vvp"
+    compile_log = arguments.work / "compile.log"
+    command = ["iverilog", "-g2012", "-s", "tnb_gate_x_tb", "-o", str(image), str(bench),
+               str(arguments.netlist)] + [str(model) for model in arguments.models]
+    with open(compile_log, "w") as log:
+        if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+            print(f"gate-x {arguments.top}: FAILED to compile ({compile_log})")
+            return 1
+    compiled = time.time()
+    sim_log = arguments.work / "sim.log"
+    with open(sim_log, "w") as log:
+        status = subprocess.run(["vvp", "-n", str(image)], stdout=log, stderr=subprocess.STDOUT).returncode
+    finished = time.time()
+    output = sim_log.read_text()
+    passed = status == 0 and "X-RESET PASSED" in output.splitlines()
+    times = f"compile {compiled - start:.0f} s, simulation {finished - compiled:.0f} s"
+    summary = [line for line in output.splitlines() if line.startswith(("checked", "X-RESET"))]
+    print(f"gate-x {arguments.top}: {'passed' if passed else 'FAILED'}, {'; '.join(summary) or 'no result'} ({times})")
+    if not passed:
+        print("\n".join(output.splitlines()[:40]))
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
