@@ -20,6 +20,7 @@ METRICS = {
     "cells": "finish__design__instance__count",
     "area": "finish__design__instance__area",
     "utilization": "finish__design__instance__utilization",
+    "buffers": "finish__design__instance__count__class:timing_repair_buffer",
 }
 
 
@@ -113,9 +114,9 @@ def main():
     parser.add_argument("units", nargs="+")
     arguments = parser.parse_args()
 
-    header = ("unit", "cells", "area/um2", "util/%", "WC setup", "WC hold", "BC setup", "BC hold",
+    header = ("unit", "cells", "buffers", "area/um2", "util/%", "WC setup", "WC hold", "BC setup", "BC hold",
               "reset", "routed", "DRC")
-    print("%-9s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s" % header)
+    print("%-9s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s" % header)
     unreadable = []
     failed = []
     for unit in arguments.units:
@@ -126,12 +127,13 @@ def main():
             unreadable.append(unit)
             continue
         slacks = [row[(corner, check)][0] for corner in CORNERS for check in CHECKS]
-        print("%-9s %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d" % (
-            unit, row["cells"], row["area"], 100 * row["utilization"], *slacks,
+        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d" % (
+            unit, row["cells"], row["buffers"], row["area"], 100 * row["utilization"], *slacks,
             "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"]))
         if row["problems"]:
             failed.append(f"{unit} ({', '.join(row['problems'])})")
-    print("slack in ps at the 1739 ps clock, with the parasitics of the finish stage")
+    print("cells without fillers, buffers added by timing repair, slack in ps at the 1739 ps clock with the "
+          "parasitics of the finish stage")
     if unreadable:
         print(f"pnr-report: FAILED, no figures for {' '.join(unreadable)}")
     if failed:

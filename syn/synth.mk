@@ -15,7 +15,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_
 PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt tnb_cfg tnb_egr tnb_cont tnb_msg
 PNR_CELL_LIMIT ?= 40000
 
-.PHONY: synth pnr pnr-report syn-flow-check
+.PHONY: synth pnr pnr-report pnr-timing syn-flow-check
 
 syn-flow-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -54,6 +54,14 @@ pnr: syn-flow-check | $(SYN_DIR)
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(SYN_DIR) $(PNR_DESIGNS)
+
+# The timing by corner again, on units whose finish stage has already run
+pnr-timing: syn-flow-check
+	@for design in $(PNR_DESIGNS); do \
+	  $(call PNR_FLOW,$$design) run RUN_SCRIPT=$(abspath syn/pnr_timing_run.tcl) \
+	    RUN_LOG_NAME_STEM=tnb_pnr_timing > $(SYN_DIR)/pnr_timing_$$design.log 2>&1 \
+	    || { echo "pnr-timing $$design: FAILED ($(SYN_DIR)/pnr_timing_$$design.log)"; exit 1; }; \
+	done
 
 # The reset is cut in the synthesis SDC because its net is unbuffered until placement. The
 # cut is lifted in the floorplan SDC, which every later stage reads, so the reset is timed
