@@ -11,8 +11,12 @@ CLOCK = "i_clk"
 RESET = "i_rst_n"
 PERIOD_PS = 1739
 
-# Every 1-bit output is control, and so is a wider one named for a handshake or a release
-CONTROL_NAME = re.compile(r"valid|ready|grant|last|irq|pop|free|_en$")
+# Handshakes, stream ends, interrupts, credit returns and the reset and event strobes. Fields
+# that travel with a valid (a window index, byte enables, the last DW of a piece) are data, and
+# so is an output that has an output of its own name with _valid added.
+CONTROL_NAME = re.compile(
+    r"valid|ready|grant|last(?!_dw)|irq|pop|free|release|retire|issued|started(?!_tag)|chosen|abandon|recall"
+    r"|commit|abort|drop$|stall$|reset|event|fail|contained|tick|idle|init_flr|arm$|clear|write_en")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\w$\\.\[\]]+)\s*;")
 
 
@@ -49,7 +53,9 @@ def testbench(top, ports, reset_cycles, check_cycles):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    control = [(name, width) for name, width in outputs if width == 1 or CONTROL_NAME.search(name)]
+    names = {name for name, _ in outputs}
+    control = [(name, width) for name, width in outputs
+               if CONTROL_NAME.search(name) and f"{name}_valid" not in names]
     if not control:
         raise NetlistError(f"{top} has no control output")
     lines = ["`timescale 1ps / 1ps", "module tnb_gate_x_tb;", f"  reg {CLOCK} = 1'b0;", f"  reg {RESET} = 1'b0;"]
