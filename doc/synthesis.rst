@@ -167,7 +167,189 @@ Caveats
 Layout
 ------
 
-``make pnr`` runs the flow from floorplan to the finish stage. It has not been run yet. The full design has 632,249 cells, which is far more than lays out within the memory of the project's machines. Layout therefore runs unit by unit on ``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg`` and ``tnb_egr`` with their default parameters (``tnb_cont`` and ``tnb_msg`` are not in the list yet) (``PNR_DESIGNS`` selects them). Each unit gets the same SDC, so its ports get the same 20 % budget. After floorplan the target appends an ``unset_path_exceptions`` for ``i_rst_n`` to the floorplan SDC, which every later stage reads.
+``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same 20 % budget and a minimum of 0. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
+
+- Every net is routed and the detailed router reports no violation.
+- No setup or hold slack is negative at the slow (``WC``) or the fast (``BC``) corner, with the parasitics that OpenRCX extracts in the finish stage and a propagated clock.
+- A path from ``i_rst_n`` is timed.
+
+The flow is changed in three places, each through one of its own hooks:
+
+- After floorplan the target appends ``unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]`` to the floorplan SDC, which the placement stages read. The SDC written after clock tree synthesis (``4_cts.sdc``) no longer has the false path, so the reset is timed from placement on.
+- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once. It stops at 20 % added buffers, and ``tnb_cont`` reached that limit with hold still failing (``RSZ-0060``). The ports have a minimum delay of 0 against the ideal clock edge while the clock tree of ``tnb_cont`` has an insertion delay of about 155 ps at the slow corner, so every path from a port into a flop needs padding. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises the limit to the tool's maximum of 100 %.
+- ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner, the number of failing endpoints, the reset check and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
+
+``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, and when the router's log and report disagree on the number of violations. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run.
+
+Layout results
+^^^^^^^^^^^^^^
+
+These figures were measured by ``make pnr`` (units run one at a time with ``make pnr-unit-<unit>``) and read back with ``make pnr-report``, on the RTL of commit 4afeb6f. The flow commit is the one whose ``syn/`` the unit was laid out with. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flow commit
+     - cells
+     - buffers
+     - area (µm²)
+     - utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - reset path
+     - routed
+     - router violations
+   * - ``tnb_cont``
+     - 6ff7aba
+     - 2,527
+     - 1,343
+     - 269.4
+     - 62.0 %
+     - 906.7
+     - 12.2
+     - 1,174.5
+     - 4.1
+     - timed, 1,041.3
+     - yes
+     - 0
+
+The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. ``tnb_cont`` ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them.
+
+Two units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flow commit
+     - cells
+     - area (µm²)
+     - utilization
+     - worst setup slack (ps)
+     - worst hold slack (ps)
+   * - ``tnb_cfg``
+     - 812c12b (hold repair of clock tree synthesis with ``BUFx2`` only), a1861c4 after it
+     - 33,854
+     - 4,224.5
+     - 46.2 %
+     - 18.9
+     - 26.9
+   * - ``tnb_egr``
+     - a1861c4
+     - 28,789
+     - 3,866.2
+     - 53.6 %
+     - 6.1
+     - 19.6
+
+The worst setup path of ``tnb_egr`` after global routing starts at ``i_pld_valid`` and ends at ``u_msix.u_stage.spare_r[109]``, through five ``HB4xp67`` hold cells (about 480 ps) that hold repair put on the same logic. No path of a laid-out unit fails.
+
+Sizes of the units
+^^^^^^^^^^^^^^^^^^
+
+The cell counts below come from the synthesis step of ``make pnr`` for each unit alone, on the RTL of commit 4afeb6f. Two units are past the limit and are not laid out. Their sizes are package constants of ``rtl/tnb_pkg.sv`` today, so ``PNR_PARAMS`` has nothing to set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells after synthesis
+     - macros
+     - laid out
+   * - ``tnb_rx``
+     - 10,516
+     - 0
+     - yes
+   * - ``tnb_xlat``
+     - 11,253
+     - 4 ``fakeram7_256x32``
+     - yes
+   * - ``tnb_ord``
+     - 65,914
+     - 8 ``fakeregfile_128x64``
+     - no, past 40,000 cells
+   * - ``tnb_npt``
+     - 167,804
+     - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
+     - no, past 40,000 cells
+   * - ``tnb_cfg``
+     - 27,292
+     - 0
+     - yes
+   * - ``tnb_egr``
+     - 19,219
+     - 0
+     - yes
+   * - ``tnb_cont``
+     - 1,179
+     - 0
+     - yes
+   * - ``tnb_msg``
+     - 33,691
+     - 0
+     - yes
+
+Most of the flops of ``tnb_ord`` are queue entries (4,064 in the NP queue of 32, 2,912 in the posted header FIFO of 32, 2,304 in the completion queue of 128), and the rest of its cells are the selection logic of those queues. In ``tnb_npt`` the per-tag state of 128 tags and the emission's 8-line payload FIFO hold most of the 19,571 flops. Reduced sizes need these constants to become parameters of the units, passed down from ``tnb_top`` with today's values as defaults:
+
+- ``tnb_ord``: ``P_HDR_DEPTH``, ``NP_DEPTH``, ``CPL_DEPTH`` and the posted arrival numbering (``ARRIVAL_W``, which sizes the pushed FIFO).
+- ``tnb_npt``: ``TAGS`` with ``TAG_W``, and the buffer lines that follow from it (``LINES``, ``LINE_W``, ``BANK_LINES``), with ``SHORT_TAGS`` at most ``TAGS`` and ``CPL_DEPTH`` of ``tnb_ord`` equal to ``TAGS``.
+- The RAM wrappers map only the shapes of the full size (256 lines per bank, 128 entries of the register file). A reduced buffer needs another macro shape of the platform (``fakeram7_64x256`` has the lef and lib) or a flop model below some depth.
+
+Gate-level checks
+-----------------
+
+``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. Every input other than the clock is held at 0 and the reset is asserted for 32 cycles. From the last cycle of reset on, for 64 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
+
+The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on the RTL of commit 4afeb6f. Every unit passes. Icarus took at most 10 s to compile and 9 s to simulate a unit (``tnb_npt``). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run of 4afeb6f, checked with ``dv/gate/x_reset.py`` directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - netlist
+     - control outputs checked
+     - result
+   * - ``tnb_rx``
+     - synthesis
+     - 18 of 33
+     - passed
+   * - ``tnb_xlat``
+     - synthesis
+     - 1 of 5
+     - passed
+   * - ``tnb_ord``
+     - synthesis
+     - 9 of 14
+     - passed
+   * - ``tnb_npt``
+     - synthesis
+     - 11 of 19
+     - passed
+   * - ``tnb_cfg``
+     - synthesis
+     - 8 of 17
+     - passed
+   * - ``tnb_egr``
+     - synthesis
+     - 24 of 31
+     - passed
+   * - ``tnb_cont``
+     - synthesis and routed
+     - 11 of 16
+     - passed
+   * - ``tnb_msg``
+     - synthesis
+     - 1 of 3
+     - passed
+
+The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle). ``make gate-x-top`` has not been run, because no full netlist of the current RTL was available (the last ``make synth`` was stopped before its synthesis step finished).
+
+``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
+
+``make gate-top`` has not been run, for the same reason, and the test has not been run on the RTL either. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled and ran the 167,804 cells of ``tnb_npt`` in about 20 s for 96 idle cycles, so we expect on the order of a second per cycle at full size and a few thousand cycles for the test (two enumerations, the segment writes, the traffic and the final settling), which is one to a few hours. With reduced sizes of ``tnb_npt`` and ``tnb_ord`` set through ``tnb_top``, the same test would run on a netlist of a few hundred thousand cells less.
 
 Running
 -------

@@ -52,6 +52,8 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,132 of 3,142) and 99.3 % of branches (1,181 of 1,189) over `rtl/`, all 39 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement, on an earlier version of the design (see doc/synthesis.rst and Known issues) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | `tnb_cont` meets all of them (worst setup +906.7 ps at WC, worst hold +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
+| a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlist of `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -75,7 +77,10 @@ make -k lint elab formal mutants test coverage
 | `make mutants` | each one-line fault of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test, which must fail in simulation (at most two rows waived as equivalent, each with its reason) |
 | `make model` | the Murphi models of the ordering and tag protocols (rumur, outside CI) |
 | `make synth` | synthesis of the full design for ASAP7 with the OpenROAD flow and slang, and setup timing at the slow corner by unit (outside CI) |
-| `make pnr` | layout unit by unit (`tnb_rx`, `tnb_xlat`, `tnb_ord`, `tnb_npt`, `tnb_cfg`, `tnb_egr`), because the full design is past the size that routes here (outside CI, not run yet) |
+| `make pnr` | layout unit by unit through the flow's finish stage, every unit of at most 40,000 cells after synthesis, because the full design is past the size that routes here, then the table of `make pnr-report` (outside CI) |
+| `make pnr-report` | one row per laid-out unit from the flow's reports: cells, area, utilization, setup and hold slack at both corners, routing and router violations, failing on a missing or unreadable report |
+| `make gate-x` | each unit's netlist from `make pnr` started from X in Icarus, held in reset with idle inputs, and every control output checked for X or Z afterwards (`gate-x-top` does the same on the full netlist of `make synth`, outside CI) |
+| `make gate-top` | one cocotb test through the ports of the full netlist of `make synth` in Icarus: posted writes and a read in each direction, with configuration reads (outside CI) |
 
 ## Layout
 
@@ -91,7 +96,10 @@ make -k lint elab formal mutants test coverage
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- `make pnr` has never been run, so there are no layout, hold or fast-corner figures, and the gate-level check of the netlist from X has not been done.
+- `make pnr` lays out only units of at most 40,000 cells after synthesis. `tnb_ord` (65,914 cells) and `tnb_npt` (167,804) keep their sizes in package constants, so no reduced size can be set for them, and `make pnr` fails for both (doc/synthesis.rst, Sizes of the units).
+- Of the six units within the limit only `tnb_cont` has finished layout figures. `tnb_rx` and `tnb_xlat` were still in detailed routing when the figures were taken, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, and `tnb_cfg` and `tnb_egr` have the flow's figures after global routing only (doc/synthesis.rst, Layout results).
+- Every path from an input port into a flop needs hold padding, because the SDC gives the ports a minimum delay of 0 against the ideal clock edge while the clock trees of the units add 150 to 230 ps at the slow corner. Hold repair after clock tree synthesis adds 1 % (`tnb_xlat`) to 31 % (`tnb_cont`) to a unit's area, and the buffers sit on some setup paths too (the worst setup path of `tnb_egr` after global routing, +6.1 ps, crosses five of them, about 480 ps). The flow's limit of 20 % added buffers had to be raised, and `tnb_egr` also needs the platform's hold cells (doc/synthesis.rst, Layout).
+- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test has not been run on the RTL either (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). At the top level only a change between two values is tested, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
@@ -102,5 +110,5 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The sweeps of `test_cont_corners` that cross this window with a configuration read or a BAR0 write bypass the model and build their expected answers from the specification.
 - For an Initiate FLR the controller model keeps the non-posted TLPs that its host queued on grants received before the reset and sends them after it, which the specification does not allow (Reset). With configuration reads queued across the reset, a probe saw the model count more than 32 unused grants. No test in `make test` queues requests across an Initiate FLR reset.
-- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR, the configuration requests held through its reset and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout has not been run.
+- Timing at 575 MHz is shown only before placement, with no wire parasitics, no hold and no fast corner, and on a design from before the answer recall, the receive split, the covered Initiate FLR, the configuration requests held through its reset and the flush status change, which were not synthesized. Its worst path (+94.1 ps) ran from `i_tx_tready`, gated by the raw link state, through the egress decision into the tag tracker and ord. TX ready now loads only the TX register slice and the started pulses, and that change has not been synthesized. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 18 minutes here (1,099 s for the six checks), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes.
