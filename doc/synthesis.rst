@@ -218,7 +218,7 @@ These figures were measured by ``make pnr`` (units run one at a time with ``make
 
 The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. ``tnb_cont`` ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them.
 
-Two units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
+``tnb_rx`` was still in detailed routing when these figures were taken, three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +230,20 @@ Two units were stopped during detailed routing to keep the runs within their sha
      - utilization
      - worst setup slack (ps)
      - worst hold slack (ps)
+   * - ``tnb_rx``
+     - 812c12b
+     - 20,126
+     - 2,563.5
+     - 56.9 %
+     - 300.1
+     - 16.2
+   * - ``tnb_xlat``
+     - a1861c4
+     - 10,887
+     - 2,748.0
+     - 39.9 %
+     - 70.7
+     - 6.5
    * - ``tnb_cfg``
      - 812c12b (hold repair of clock tree synthesis with ``BUFx2`` only), a1861c4 after it
      - 33,854
