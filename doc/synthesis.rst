@@ -259,7 +259,7 @@ The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]
      - 6.1
      - 19.6
 
-The worst setup path of ``tnb_egr`` after global routing starts at ``i_pld_valid`` and ends at ``u_msix.u_stage.spare_r[109]``, through five ``HB4xp67`` hold cells (about 480 ps) that hold repair put on the same logic. No path of a laid-out unit fails.
+The worst setup path of ``tnb_egr`` after global routing starts at ``i_pld_valid`` and ends at ``u_msix.u_stage.spare_r[109]``, through five ``HB4xp67`` hold cells (about 480 ps) that hold repair put on the same logic. The worst setup path of ``tnb_cfg`` starts at ``i_loc_req[144]`` and ends at ``u_regs.log_hdr_r[114]``, through fifteen ``BUFx2`` hold buffers. Both paths have a short branch from the same input that hold repair pads, and the padding sits where the long branch passes too. No path of a unit fails after global routing.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
