@@ -203,20 +203,20 @@ These figures were measured by ``make pnr`` (units run one at a time with ``make
      - routed
      - router violations
    * - ``tnb_cont``
-     - 6ff7aba
+     - 6ff7aba to clock tree synthesis, a1861c4 from global routing on
      - 2,527
      - 1,343
      - 269.4
      - 62.0 %
-     - 906.7
+     - 907.0
      - 12.2
-     - 1,174.5
+     - 1,174.7
      - 4.1
-     - timed, 1,041.3
+     - timed, 1,041.0
      - yes
      - 0
 
-The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. ``tnb_cont`` ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them.
+The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
 
 ``tnb_rx`` was still in detailed routing when these figures were taken, three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
 
