@@ -176,7 +176,7 @@ Layout
 The target adds three things to the stock flow, the last two through the flow's own hooks:
 
 - After floorplan the target appends ``unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]`` to the floorplan SDC, which the placement stages read. The SDC written after clock tree synthesis (``4_cts.sdc``) no longer has the false path, so the reset is timed from placement on.
-- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once. It stops at 20 % added buffers, and ``tnb_cont`` reached that limit with hold still failing (``RSZ-0060``). The ports have a minimum delay of 0 against the ideal clock edge while the clock tree of ``tnb_cont`` has an insertion delay of about 155 ps at the slow corner, so every path from a port into a flop needs padding. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises the limit to the tool's maximum of 100 %. With ``BUFx2`` alone ``tnb_egr`` still failed hold at that limit (21,619 buffers, -37 ps), so the script also allows the platform's hold cells ``HB1xp67`` to ``HB4xp67`` during repair. The platform keeps every ``xp`` cell out of use to ease congestion, and the hold cells are the only ones let back in.
+- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once. It stops at 20 % added buffers, and ``tnb_cont`` reached that limit with hold still failing (``RSZ-0060``). The ports have a minimum delay of 0 against the ideal clock edge while the clock tree of ``tnb_cont`` has an insertion delay of about 155 ps at the slow corner, so every path from a port into a flop needs padding. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises the limit to the tool's maximum of 100 %. With ``BUFx2`` alone ``tnb_egr`` still failed hold at that limit (21,619 buffers, -37 ps), so the script also allows the platform's hold cells ``HB1xp67`` to ``HB4xp67`` during repair. The platform keeps every ``xp`` cell out of use to ease congestion, and the hold cells are the only ones let back in. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
 - ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner, the number of failing endpoints, the reset check and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
 
 ``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, and when the router's log and report disagree on the number of violations. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run.
