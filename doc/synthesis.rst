@@ -363,7 +363,7 @@ The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_i
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
-``make gate-top`` has not been run, for the same reason, and the test has not been run on the RTL either. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled and ran the 167,804 cells of ``tnb_npt`` in about 20 s for 96 idle cycles, so we expect on the order of a second per cycle at full size and a few thousand cycles for the test (two enumerations, the segment writes, the traffic and the final settling), which is one to a few hours. With reduced sizes of ``tnb_npt`` and ``tnb_ord`` set through ``tnb_top``, the same test would run on a netlist of a few hundred thousand cells less.
+``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0``, flow commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
 
 Running
 -------

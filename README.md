@@ -99,7 +99,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - `make pnr` lays out only units of at most 40,000 cells after synthesis. `tnb_ord` (65,914 cells) and `tnb_npt` (167,804) keep their sizes in package constants, so no reduced size can be set for them, and `make pnr` fails for both (doc/synthesis.rst, Sizes of the units).
 - Of the six units within the limit only `tnb_cont` has finished layout figures. `tnb_rx` was still in detailed routing when the figures were taken, `tnb_xlat`, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, only the flow's figures after global routing (doc/synthesis.rst, Layout results).
 - Every path from an input port into a flop needs hold padding, because the SDC gives the ports a minimum delay of 0 against the ideal clock edge while the clock trees of the units add 150 to 230 ps at the slow corner. Hold repair after clock tree synthesis adds 1 % (`tnb_xlat`) to 31 % (`tnb_cont`) to a unit's area, and the buffers sit on some setup paths too (after global routing the worst setup path of `tnb_egr`, +6.1 ps, crosses five of them, about 480 ps, and that of `tnb_cfg`, +18.9 ps, crosses fifteen). The flow's limit of 20 % added buffers had to be raised, and `tnb_egr` also needs the platform's hold cells (doc/synthesis.rst, Layout).
-- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test has not been run on the RTL either (doc/synthesis.rst, Gate-level checks).
+- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). At the top level only a change between two values is tested, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
