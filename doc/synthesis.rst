@@ -202,6 +202,19 @@ These figures were measured by ``make pnr`` (units run one at a time with ``make
      - reset path
      - routed
      - router violations
+   * - ``tnb_rx``
+     - 812c12b
+     - 20,126
+     - 10,061
+     - 2,563.5
+     - 56.9 %
+     - 346.0
+     - 55.9
+     - 728.7
+     - 25.7
+     - timed, 562.3
+     - yes
+     - 0
    * - ``tnb_cont``
      - 6ff7aba to clock tree synthesis, a1861c4 from global routing on
      - 2,527
@@ -216,9 +229,9 @@ These figures were measured by ``make pnr`` (units run one at a time with ``make
      - yes
      - 0
 
-The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
+The worst setup path of ``tnb_rx`` runs from ``i_func_reset`` to the output ``o_pld_commit``. Of its 20,126 cells, 10,061 are buffers of timing repair, nearly all for hold, and its detailed routing took 73 minutes and 5.5 GB. The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
 
-``tnb_rx`` was still in detailed routing when these figures were taken, three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
+Three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
 
 .. list-table::
    :header-rows: 1
@@ -230,13 +243,6 @@ The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]
      - utilization
      - worst setup slack (ps)
      - worst hold slack (ps)
-   * - ``tnb_rx``
-     - 812c12b
-     - 20,126
-     - 2,563.5
-     - 56.9 %
-     - 300.1
-     - 16.2
    * - ``tnb_xlat``
      - a1861c4
      - 10,887
@@ -327,7 +333,7 @@ The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on 
      - control outputs checked
      - result
    * - ``tnb_rx``
-     - synthesis
+     - synthesis and routed
      - 18 of 33
      - passed
    * - ``tnb_xlat``
@@ -363,7 +369,7 @@ The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_i
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
-``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0``, flow commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
+``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
 
 Running
 -------

@@ -52,8 +52,8 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,132 of 3,142) and 99.3 % of branches (1,181 of 1,189) over `rtl/`, all 39 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement, on an earlier version of the design (see doc/synthesis.rst and Known issues) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | `tnb_cont` meets all of them (worst setup +907.0 ps at WC, worst hold +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
-| a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlist of `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | `tnb_rx` and `tnb_cont` meet all of them (worst setup +346.0 and +907.0 ps at WC, worst hold +25.7 and +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
+| a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -97,7 +97,7 @@ make -k lint elab formal mutants test coverage
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
 - `make pnr` lays out only units of at most 40,000 cells after synthesis. `tnb_ord` (65,914 cells) and `tnb_npt` (167,804) keep their sizes in package constants, so no reduced size can be set for them, and `make pnr` fails for both (doc/synthesis.rst, Sizes of the units).
-- Of the six units within the limit only `tnb_cont` has finished layout figures. `tnb_rx` was still in detailed routing when the figures were taken, `tnb_xlat`, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, only the flow's figures after global routing (doc/synthesis.rst, Layout results).
+- Of the six units within the limit only `tnb_rx` and `tnb_cont` have finished layout figures. `tnb_xlat`, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, only the flow's figures after global routing (doc/synthesis.rst, Layout results).
 - Every path from an input port into a flop needs hold padding, because the SDC gives the ports a minimum delay of 0 against the ideal clock edge while the clock trees of the units add 150 to 230 ps at the slow corner. Hold repair after clock tree synthesis adds 1 % (`tnb_xlat`) to 31 % (`tnb_cont`) to a unit's area, and the buffers sit on some setup paths too (after global routing the worst setup path of `tnb_egr`, +6.1 ps, crosses five of them, about 480 ps, and that of `tnb_cfg`, +18.9 ps, crosses fifteen). The flow's limit of 20 % added buffers had to be raised, and `tnb_egr` also needs the platform's hold cells (doc/synthesis.rst, Layout).
 - The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
