@@ -229,7 +229,7 @@ These figures were measured by ``make pnr`` (units run one at a time with ``make
      - yes
      - 0
 
-The worst setup path of ``tnb_rx`` runs from ``i_func_reset`` to the output ``o_pld_commit``. Of its 20,126 cells, 10,061 are buffers of timing repair, nearly all for hold, and its detailed routing took 73 minutes and 5.5 GB. The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
+The worst setup path of ``tnb_rx`` runs from ``i_func_reset`` to the output ``o_pld_commit``. Of its 20,126 cells, 10,061 are buffers of timing repair, 7,354 of them inserted for hold after clock tree synthesis, and its detailed routing took 73 minutes and 5.5 GB. The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
 
 Three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
 
