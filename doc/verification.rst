@@ -801,8 +801,8 @@ What is not proved:
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
 - The inductions read internal signals through the bind: the queue pointers, eligible flags and entries of ``tnb_ord_queue``, the arrival numbers, retired flags, pushed-number FIFO and header room of ``tnb_ord``, and the read states, picked read and taken flags of ``tnb_npt_reads``. A rename of those signals must be followed in the property modules, and a change of the read state encoding in ``tnb_npt_tags_props.sv``.
 - The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
-- The egress TX proof is bounded at depth 13, which covers a one-beat TLP and a TLP of four payload beats through the TX register slice with cuts around them. The repeated failure shows at step 6. Each further step roughly doubles the solver time, ``abc pdr`` did not converge within ten minutes, and k-induction at depth 8 failed on unreachable values of the unit's discard flag (before the TX register slice). Invariants on the unit's registers were not added.
-- With two events in consecutive cycles that each fail this side and discard its chosen TLP (for example a link down and then a hot reset of the same side, which ``tnb_cont`` can report), the TX unit sets its discard flag again in the cycle it discards the chosen TLP. The flag stays set with no TLP chosen, and the next TLP chosen, once grants resume, is discarded without being sent. The task ``repeated_failure`` shows this and is listed in ``dv/known_issues.txt``.
+- The egress TX proof is bounded at depth 13, which covers a one-beat TLP and a TLP of four payload beats through the TX register slice with cuts around them. Each further step roughly doubles the solver time, ``abc pdr`` did not converge within ten minutes, and k-induction at depth 8 failed on unreachable values of the unit's discard flag (before the TX register slice). Invariants on the unit's registers were not added.
+- The task ``repeated_failure`` lets events of one side come in consecutive cycles (for example a link down and then a hot reset of the same side, which ``tnb_cont`` can report). It found that the TX unit marked its discard flag again in the cycle it discarded the chosen TLP, so the next TLP chosen once grants resumed was discarded without being sent. The unit now marks only a chosen TLP that no earlier event discarded, and the task passes to the same depth.
 - The credit proof takes the head sizes from the sources' ``need_dw`` outputs, for every Length up to 1023 DWs. That these sizes match the granted headers (the Length, or zero without data) is checked only in simulation, by ``tnb_egr_need_props.sv`` bound into ``tnb_egr``, which has no formal form.
 - The credit induction reads the gate's registered margins and per-source sums as invariants, so a rename of those signals must be followed in ``tnb_egr_credit_props.sv``.
 - The TX properties check the order of headers by signature and the payload by its low bits. The tag written into a read header, tkeep and the header bits outside the signature are not checked by this proof.

@@ -52,7 +52,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,132 of 3,142) and 99.3 % of branches (1,181 of 1,189) over `rtl/`, all 39 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement, on an earlier version of the design (see doc/synthesis.rst and Known issues) | 632,249 cells with 42 macros, 134,426 µm², worst setup slack +94.1 ps, no failing endpoint | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | `tnb_rx` and `tnb_cont` meet all of them (worst setup +346.0 and +907.0 ps at WC, worst hold +25.7 and +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the RTL of commit 4afeb6f, before the TX register slice and the held configuration requests: `tnb_rx` and `tnb_cont` meet all of them (worst setup +346.0 and +907.0 ps at WC, worst hold +25.7 and +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
