@@ -741,7 +741,7 @@ On every event:
 - Every read received on the failed side and not yet answered is dropped. Its pieces already sent are orphaned, so their completions are dropped without a log when they arrive.
 - Every read received on the live side whose first completion toward its host has not started gets one synthesized response from the live side, a Completer Abort or all-ones data as its ``CONT_CTRL.ALL_ONES`` selects, even if all its data has arrived. A read whose first completion has started finishes with its real data. Once the first piece of a read has been sent, only the tag tracker answers the read, and its pieces not yet sent are never sent.
 - Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped, except the completions owed to requests behind an Initiate Function Level Reset (below). An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
-- On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 and 4 the failed side's TX stops once the TLPs that had started are sent, and on code 5 at the end of the TLP on the port, as described below. On codes 3 to 5, on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
+- On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 and 4 the failed side's TX stops once the TLPs that had started are sent, and on code 5 once the TLPs that an egress stall finishes are sent, as described below. On codes 3 to 5, on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
 - TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response, except the configuration requests behind an Initiate Function Level Reset (below). Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
 - Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
 - The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
