@@ -244,7 +244,7 @@ If a piece completes with UR, the read is answered with one Cpl with status UR, 
 Completion timeout
 ~~~~~~~~~~~~~~~~~~
 
-Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. The window is counted in clock cycles, 575 per microsecond, and its upper end is rounded up to a whole cycle, so a piece times out after more than 575·T cycles and at most 575·T·9/8 cycles rounded up (647 cycles at T = 1 us). The prescaler's eighth-microsecond ticks of 71 and 72 cycles can reach that rounded bound when T is not a multiple of 8. T is read when the piece's header is taken, so a change applies to later pieces. The bridge times pieces with at most two values of T at once. While pieces with two values are outstanding, a piece sent after a third value is written is timed with the value in use before it, until every piece timed with one of the two values has completed or timed out. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
+Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. The window is counted in clock cycles, 575 per microsecond, and its upper end is rounded up to a whole cycle, so a piece times out after more than 575 T cycles and at most 9/8 of 575 T cycles rounded up (647 cycles at T = 1 us). The prescaler's eighth-microsecond ticks of 71 and 72 cycles can reach that rounded bound when T is not a multiple of 8. T is read when the piece's header is taken, so a change applies to later pieces. The bridge times pieces with at most two values of T at once. While pieces with two values are outstanding, a piece sent after a third value is written is timed with the value in use before it, until every piece timed with one of the two values has completed or timed out. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
 
 - 0: one Cpl with status CA, the read's full Byte Count, the Lower Address of its first byte and Length 0;
 - 1: CplD completions with status SC, split and filled in exactly as a real answer, with every data byte 0xFF and EP clear.

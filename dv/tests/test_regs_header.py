@@ -406,7 +406,7 @@ async def test_regs_header_matches_spec(dut):
 
     macros = header_macros(cc, work)
     assert macros, f"{HEADER} defines no {PREFIX} macro"
-    spec = Spec(SPEC.read_text())
+    spec = Spec(SPEC.read_text(encoding="utf-8"))
     checks = Checks(macros)
 
     registers = register_rows(spec, checks)
