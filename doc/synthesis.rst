@@ -51,7 +51,7 @@ The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every port other than th
 Results
 -------
 
-All figures in this section were measured by ``make synth`` on the design with containment and messages, before the last containment fixes in ``tnb_rx`` and ``tnb_npt`` (containment decided before the window checks, the ID check of orphaned pieces, the answer order of the emission and the release of reads stranded by a requester reset). Those fixes add little logic, and the design was not synthesized again after them. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. An earlier run, on the design with the read path only, gave 519,472 cells and 318.3 ps.
+All figures in this section were measured by ``make synth`` on commit 86f9994, which has the TX register slice, the registered recall check, the configuration requests held through an Initiate FLR and the egress stall drop. The only later RTL change is one term of the TX discard flag in ``tnb_egr_tx``. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. The previous run, on a design without those changes, gave 632,249 cells and 94.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -59,23 +59,23 @@ All figures in this section were measured by ``make synth`` on the design with c
    * - figure
      - value
    * - cells, macros included
-     - 632,249
+     - 662,088
    * - macros
      - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 134,425.6 µm², of which 51,735.4 µm² are macros
+     - 138,354.0 µm², of which 51,735.4 µm² are macros
    * - registers
-     - 91,617 flops in the units, and 118 without a name
+     - 96,069 flops in the units, and 136 without a name
    * - worst setup slack
-     - 94.1 ps
+     - 175.8 ps
    * - failing endpoints
      - 0
    * - synthesis run time
-     - 6,698 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
+     - 3,271 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
    * - timing run time
-     - 218 s
+     - 130 s
 
-No path fails, so no RTL change was needed for timing. The worst path of each unit is listed below, with the start and end from the report.
+No path fails. The worst path of each unit is listed below, with the start and end from the report.
 
 .. list-table::
    :header-rows: 1
@@ -84,82 +84,82 @@ No path fails, so no RTL change was needed for timing. The worst path of each un
      - slack (ps)
      - cells
      - start and end
-   * - ``u_npt_ab``
-     - 94.1
-     - 29
-     - ``i_b_link_up`` to ``u_tags.due_slot_r[16]``
-   * - ``u_npt_ba``
-     - 133.7
-     - 28
-     - ``i_a_link_up`` to ``u_tags.due_slot_r[347]``
-   * - ``u_ord_ba``
-     - 281.9
-     - 26
-     - ``i_a_link_up`` to ``o_p_hdr_free[0]``
    * - ``u_cont``
-     - 290.6
-     - 24
-     - ``i_b_hot_reset`` to ``o_dropped[19]``
-   * - ``u_egr_a``
-     - 305.4
+     - 175.8
      - 23
-     - ``i_a_link_up`` to ``u_credit.data_sum_r[15]``
-   * - ``u_egr_b``
-     - 310.0
-     - 22
-     - ``i_b_link_up`` to ``u_credit.hdr_cons_r[11]``
+     - ``i_a_link_up`` to ``u_cont.o_dropped[11]``
+   * - ``u_npt_ba``
+     - 262.6
+     - 30
+     - ``u_rx_a.u_route.o_hdr[72]`` to ``u_npt_ba.u_tags.due_slot_r[267]``
+   * - ``u_npt_ab``
+     - 277.5
+     - 29
+     - ``u_npt_ab.u_tags.checked_head_r[0]`` to ``u_npt_ab.u_tags.due_slot_r[491]``
    * - ``u_ord_ab``
-     - 311.0
-     - 24
-     - ``i_b_hot_reset`` to ``o_p_hdr_free[2]``
-   * - ``u_cfg_a``
-     - 322.9
-     - 24
-     - ``u_rx_a.s4_op_r[0]`` to ``u_regs.counter_r[2][18]``
-   * - ``u_cfg_b``
-     - 342.6
-     - 24
-     - ``u_rx_b.s4_op_r[1]`` to ``u_regs.counter_r[0][18]``
-   * - ``u_xlat_a``
-     - 566.1
-     - 26
-     - ``u_rx_a.s2_dw0[31]`` to ``flop_rdata_r[32]``
-   * - ``u_msg_a``
-     - 643.8
-     - 25
-     - ``out_r[27]`` to ``sel_r[31]``
-   * - ``u_rx_b``
-     - 671.7
-     - 24
-     - ``s1_dw0[29]`` to ``s2_abort_r``
-   * - ``u_rx_a``
-     - 677.1
+     - 303.0
      - 23
-     - ``s1_dw0[31]`` to ``s2_bar0_r``
-   * - ``u_xlat_b``
-     - 689.5
+     - ``i_b_tx_tready`` to ``u_ord_ab.o_p_hdr_free[0]``
+   * - ``u_ord_ba``
+     - 305.4
+     - 25
+     - ``i_a_link_up`` to ``u_ord_ba.o_p_hdr_free[0]``
+   * - ``u_egr_a``
+     - 361.2
+     - 22
+     - ``u_egr_a.u_post.part2_base_r[7]`` to ``u_egr_a.u_post.part2_address_r[63]``
+   * - ``u_egr_b``
+     - 379.1
+     - 22
+     - ``u_egr_b.u_post.part2_base_r[7]`` to ``u_egr_b.u_post.part2_address_r[63]``
+   * - ``u_cfg_a``
+     - 411.0
      - 24
-     - ``u_rx_b.s2_dw0[31]`` to ``flop_rdata_r[32]``
+     - ``u_rx_a.u_output.pipe_valid_r[2]`` to ``u_cfg_a.u_regs.counter_r[0][18]``
+   * - ``u_cfg_b``
+     - 460.3
+     - 25
+     - ``u_rx_b.u_output.pipe_first_r[2]`` to ``u_cfg_b.u_regs.counter_r[2][0]``
+   * - ``u_xlat_b``
+     - 588.6
+     - 25
+     - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[0]``
+   * - ``u_rx_b``
+     - 620.6
+     - 23
+     - ``u_cont.o_fail[1]`` to ``u_rx_b.u_output.u_grant.np_free_r[5]``
+   * - ``u_rx_a``
+     - 634.7
+     - 22
+     - ``u_rx_a.s1_hdr_r[27]`` to ``u_rx_a.u_output.u_grant.np_free_r[5]``
+   * - ``u_xlat_a``
+     - 638.9
+     - 25
+     - ``u_rx_a.u_route.s2_dw0[31]`` to ``u_xlat_a.flop_rdata_r[32]``
    * - ``u_msg_b``
-     - 807.7
-     - 13
-     - ``i_b_hot_reset`` to ``pba_r[31]``
-   * - outputs
-     - 927.7
-     - 4
-     - ``i_b_hot_reset`` to ``o_b_rx_tready``
+     - 720.1
+     - 16
+     - ``i_b_tx_tready`` to ``u_msg_b.pba_r[27]``
+   * - ``u_msg_a``
+     - 721.2
+     - 16
+     - ``i_a_link_up`` to ``u_msg_a.pba_r[31]``
    * - top-level registers
-     - 955.8
-     - 17
-     - ``u_npt_ba.u_emit.u_data.seq_slot_r[2]`` to an unnamed register
+     - 910.7
+     - 16
+     - two registers without a name
+   * - ``outputs``
+     - 928.3
+     - 3
+     - ``i_b_link_up`` to ``o_b_rx_tready``
 
-The worst paths now start at the link-state inputs. ``tnb_top`` gates the TX ready seen by each egress with the raw link state, so that no beat is counted while the port is held, and that gate sits in front of the path that was worst before: the egress decision, the grant of the read-piece source, the issue into the tag tracker and the pop of the NP queue. These are the first paths to watch after placement, and a registered link state at the top would take the gate out of the path at the cost of one cycle of reaction.
+The TX ready input no longer reaches the egress decision, the read-piece grant or the tag tracker. It loads the TX register slice and the started pulses only. Input ports still reach deep logic, though. The link-state inputs reach the dropped-write counter of ``tnb_cont`` (23 cells, the worst path at 175.8 ps) and the header room of ``tnb_ord`` (25 cells), and ``i_b_tx_tready`` reaches the header room of ``tnb_ord`` through the started pulse and the posted retire (23 cells). The architecture wants an input port to reach only a shallow gate and flops, so these are the next paths to take out.
 
 Caveats
 -------
 
 - There are no wire parasitics before placement. The deepest paths have about 20 cells, and wire delay on the 512-bit buses will take part of the margin.
-- 118 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
+- 136 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
 - With the reset cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The reset-path figures of the earlier run were not taken again.
 - The fast-corner libraries of the platform differ from the slow ones on the XOR and half-adder arcs, and the single-corner macro libraries are read only once for both corners. Both give warnings when the corners are loaded. Only the slow corner is used here.
 - ``make synth`` analyzes neither hold nor the fast corner, and power was not analyzed. Layout and the gate-level checks below cover the units.
