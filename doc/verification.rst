@@ -855,7 +855,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage``, 145 passed, one known failure, one skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit ae65b84, 159 passed, none failed, one skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -865,8 +865,8 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,132 of 3,142)
-     - 99.3 % (1,181 of 1,189)
+     - 99.7 % (3,276 of 3,286)
+     - 99.4 % (1,248 of 1,256)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)
@@ -874,16 +874,16 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
    * - ``tnb_cont.sv``
-     - 98.8 % (163 of 165)
+     - 98.8 % (166 of 168)
      - 97.9 % (47 of 48)
    * - ``tnb_npt_tags.sv``
      - 98.8 % (244 of 247)
      - 96.6 % (114 of 118)
    * - ``tnb_npt_emit.sv``
-     - 99.2 % (123 of 124)
-     - 97.9 % (47 of 48)
+     - 99.3 % (141 of 142)
+     - 98.2 % (56 of 57)
 
-Every other file is at 100 %. All 39 cover properties of the plan were hit and the three tests that assert their points passed.
+Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 
 Cover points of the test plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
