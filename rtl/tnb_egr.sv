@@ -483,37 +483,34 @@ module tnb_egr
   // timer of the read and takes the completion or message out of the counts the configuration
   // space keeps of TLPs granted and not started. Forwarded completions and MSI-X writes need none,
   // because the failed side's emission and message block drop theirs at the event.
-  logic             stall_hold_r;  // the TLP on the port at a stall has not ended
-  logic             chosen_dropped;
-  logic             read_owed_r;
-  logic             read_owed_nxt;
-  logic             cpl_owed_r;
-  logic             cpl_owed_nxt;
-  logic             msg_owed_r;
-  logic             msg_owed_nxt;
-  logic [TAG_W-1:0] chosen_tag_r;
+  logic                stall_hold_r;  // the TLP on the port at a stall has not ended
+  logic                chosen_dropped;
+  logic                owed_start;
+  logic                owed_r;  // a start is owed to the dropped chosen TLP
+  logic                owed_nxt;
+  logic [SOURCE_W-1:0] owed_source_r;
+  logic                owed_now;
+  logic [   TAG_W-1:0] chosen_tag_r;
 
   assign chosen_dropped = stall_fail && tx_chosen_dropped;
+  assign owed_start = chosen_dropped && ((tx_chosen_source == SOURCE_W'(SRC_READ)) ||
+      (tx_chosen_source == SOURCE_W'(SRC_COMPLETION)) ||
+      (tx_chosen_source == SOURCE_W'(SRC_MESSAGE)));
+  assign owed_nxt = (owed_r && started) || owed_start;
+  assign owed_now = owed_r && !started;
 
-  always_comb begin
-    read_owed_nxt = (read_owed_r && started) ||
-        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_READ)));
-    cpl_owed_nxt = (cpl_owed_r && started) ||
-        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_COMPLETION)));
-    msg_owed_nxt = (msg_owed_r && started) ||
-        (chosen_dropped && (tx_chosen_source == SOURCE_W'(SRC_MESSAGE)));
+  always_ff @(posedge i_clk) begin
+    if (owed_start) begin
+      owed_source_r <= tx_chosen_source;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stall_hold_r <= 1'b0;
-      read_owed_r  <= 1'b0;
-      cpl_owed_r   <= 1'b0;
-      msg_owed_r   <= 1'b0;
+      owed_r       <= 1'b0;
     end else begin
-      read_owed_r <= read_owed_nxt;
-      cpl_owed_r  <= cpl_owed_nxt;
-      msg_owed_r  <= msg_owed_nxt;
+      owed_r <= owed_nxt;
       if (stall_fail) begin
         stall_hold_r <= 1'b1;
       end else if (link_cut || !o_tx_tvalid) begin
@@ -532,16 +529,16 @@ module tnb_egr
   assign o_p_retire = started_retire || cut_retire || discard_retire || posted_drop_retire;
   assign o_drop = cut_retire || discard_retire || posted_drop;
   assign o_np_started = (started && (started_source == SOURCE_W'(SRC_READ))) ||
-      (read_owed_r && !started);
+      (owed_now && (owed_source_r == SOURCE_W'(SRC_READ)));
   assign o_np_started_tag = started ? o_tx_tdata[TAG_LSB+:TAG_W] : chosen_tag_r;
   assign o_fcpl_started = started && (started_source == SOURCE_W'(SRC_FORWARDED));
   assign o_fcpl_chosen = grant[SRC_FORWARDED];
   assign o_msg_chosen = grant[SRC_MESSAGE];
   assign o_msg_started = (started && (started_source == SOURCE_W'(SRC_MESSAGE))) ||
-      (msg_owed_r && !started);
+      (owed_now && (owed_source_r == SOURCE_W'(SRC_MESSAGE)));
   assign o_cpl_chosen = grant[SRC_COMPLETION];
   assign o_cpl_started = (started && (started_source == SOURCE_W'(SRC_COMPLETION))) ||
-      (cpl_owed_r && !started);
+      (owed_now && (owed_source_r == SOURCE_W'(SRC_COMPLETION)));
   assign o_msix_started = started && (started_source == SOURCE_W'(SRC_MSIX));
 
   // POPS AND ISSUE
@@ -692,14 +689,8 @@ module tnb_egr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chosen_discard |-> grant == '0 ##1 grant == '0);
 
-  a_owed_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {read_owed_r, cpl_owed_r, msg_owed_r}
-  ));
-
   a_owed_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read_owed_r || cpl_owed_r || msg_owed_r) && !started |=> !read_owed_r && !cpl_owed_r && !msg_owed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_now |=> !owed_r);
 
   a_chosen_dropped_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_dropped |-> i_func_reset);

@@ -396,14 +396,17 @@ module tnb_egr_tx
   // has not started, so it retires as a drop. The slice never holds two posted headers, because
   // every posted write has a payload beat behind its header.
   logic started;
+  logic out_posted_header;
+  logic skid_posted_header;
   logic out_cut_retire;
   logic skid_cut_retire;
 
   assign started = tx_take && out_header_r;
-  assign out_cut_retire = out_valid_r && out_header_r && !started &&
-      (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
-  assign skid_cut_retire = skid_valid_r && skid_header_r &&
-      (skid_source_r == SOURCE_W'(SRC_POSTED)) && skid_retire_r;
+  assign out_posted_header = out_valid_r && out_header_r && (out_source_r == SOURCE_W'(SRC_POSTED));
+  assign skid_posted_header = skid_valid_r && skid_header_r &&
+      (skid_source_r == SOURCE_W'(SRC_POSTED));
+  assign out_cut_retire = out_posted_header && !started && out_retire_r;
+  assign skid_cut_retire = skid_posted_header && skid_retire_r;
   assign o_started = started;
   assign o_chosen_dropped = chosen_dropped;
   assign o_chosen_source = sel_source_r;
@@ -417,12 +420,8 @@ module tnb_egr_tx
   // A dropped write or a marker also waits until every chosen write has started, because it
   // retires and writes are retired in order. The payload of a write can be in the slice while
   // its header still waits there.
-  logic posted_waiting;
-
-  assign posted_waiting = (out_valid_r && out_header_r && (out_source_r == SOURCE_W'(SRC_POSTED)))
-      || (skid_valid_r && skid_header_r && (skid_source_r == SOURCE_W'(SRC_POSTED)));
   assign o_posted_free = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
-      !(act_valid_r && !act_inline_r && !act_fcpl_r) && !posted_waiting;
+      !(act_valid_r && !act_inline_r && !act_fcpl_r) && !out_posted_header && !skid_posted_header;
   assign o_forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
       !(act_valid_r && !act_inline_r && act_fcpl_r);
 
