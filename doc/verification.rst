@@ -855,7 +855,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit ae65b84, 159 passed, none failed, one skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 62ca6e0, 159 passed, none failed, one skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -865,8 +865,8 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,276 of 3,286)
-     - 99.4 % (1,248 of 1,256)
+     - 99.7 % (3,271 of 3,281)
+     - 99.4 % (1,250 of 1,258)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)

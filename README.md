@@ -50,7 +50,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
-| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,276 of 3,286) and 99.4 % of branches (1,248 of 1,256) over `rtl/`, all 42 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
+| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,271 of 3,281) and 99.4 % of branches (1,250 of 1,258) over `rtl/`, all 42 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement (commit 86f9994, see doc/synthesis.rst) | 662,088 cells with 42 macros, 138,354 µm², worst setup slack +175.8 ps, no failing endpoint | `make synth` |
 | layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the RTL of commit 4afeb6f, before the TX register slice and the held configuration requests: `tnb_rx` and `tnb_cont` meet all of them (worst setup +346.0 and +907.0 ps at WC, worst hold +25.7 and +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
@@ -111,4 +111,4 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The sweeps of `test_cont_corners` that cross this window with a configuration read or a BAR0 write bypass the model and build their expected answers from the specification.
 - For an Initiate FLR the controller model keeps the non-posted TLPs that its host queued on grants received before the reset and sends them after it, which the specification does not allow (Reset). With configuration reads queued across the reset, a probe saw the model count more than 32 unused grants. No test in `make test` queues requests across an Initiate FLR reset.
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994). Input ports still reach deep logic: the link-state inputs reach the dropped-write counter of `tnb_cont` (23 cells, the worst path) and the header room of `tnb_ord`, and `i_b_tx_tready` reaches the header room of `tnb_ord` through the started pulse and the posted retire (23 cells). The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
-- `.ci/run` takes about 21 minutes here (1,238 s for the six checks on commit ae65b84), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes. `make formal` alone takes about 6 minutes.
+- `.ci/run` takes about 19 minutes here (1,127 s for the six checks on commit 62ca6e0), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes. `make formal` alone takes about 6 minutes.
