@@ -367,21 +367,36 @@ module tnb_cont
   end
 
   // CONT_DROPPED
-  // Drops in the cycle of a clear are counted after the clear, as for the WC counters
-  logic [   STEP_W-1:0] drop_step;
-  logic [  COUNTER_W:0] dropped_sum;
-  logic [COUNTER_W-1:0] dropped_r;
-  logic [COUNTER_W-1:0] dropped_nxt;
-  logic                 dropped_clear;
+  // The drop pulses are registered before the add, so the link-state inputs that gate them end
+  // at flops. A clear discards the registered pulses, which belong to the cycle before it, and
+  // drops in the cycle of a clear are counted after the clear, as for the WC counters. A unit
+  // reports idle only after its last drop, so the count is complete once the flush has finished.
+  logic [DROP_SOURCES-1:0] drop_in;
+  logic [DROP_SOURCES-1:0] drop_r;
+  logic [      STEP_W-1:0] drop_step;
+  logic [     COUNTER_W:0] dropped_sum;
+  logic [   COUNTER_W-1:0] dropped_r;
+  logic [   COUNTER_W-1:0] dropped_nxt;
+  logic                    dropped_clear;
 
-  assign drop_step = STEP_W'(i_a_drop_rx) + STEP_W'(i_a_drop_egr) + STEP_W'(i_b_drop_rx) +
-      STEP_W'(i_b_drop_egr);
+  assign drop_in = {i_b_drop_egr, i_b_drop_rx, i_a_drop_egr, i_a_drop_rx};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      drop_r <= drop_in;
+    end
+  end
+
+  assign drop_step = STEP_W'(drop_r[0]) + STEP_W'(drop_r[1]) + STEP_W'(drop_r[2]) +
+      STEP_W'(drop_r[3]);
   assign dropped_clear = i_a_dropped_clear || i_b_dropped_clear;
   assign dropped_sum = {1'b0, dropped_r} + (COUNTER_W + 1)'(drop_step);
 
   always_comb begin
     if (dropped_clear) begin
-      dropped_nxt = COUNTER_W'(drop_step);
+      dropped_nxt = '0;
     end else if (dropped_sum[COUNTER_W]) begin
       dropped_nxt = '1;
     end else begin
@@ -534,6 +549,13 @@ module tnb_cont
   a_dropped_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dropped_r == '1 && !dropped_clear |=> dropped_r == '1);
+
+  // No drop pulse waits in its register while the flush reads as finished
+  a_flushed_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushed_r |-> drop_r == '0);
+
+  a_dropped_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dropped_clear |=> dropped_r == '0);
 
   a_dropped_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
