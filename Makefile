@@ -116,6 +116,19 @@ wheel_SOURCES := dv/tb/tnb_npt_wheel_tb.sv
 wheel_FLAGS := --timing
 wheel_MODULES := test_wheel
 wheel_DIR := $(BUILD)/sim_wheel
+# The 50 ms completion timeout test spends about 32 million cycles with nothing moving. With
+# FREE_CLOCK=1 its module runs on a wrapper that clocks the bridge itself through those waits, so no
+# Python runs per cycle there. CI never sets it. The model is compiled with -O2, which takes about
+# 15 minutes and runs those cycles about a fifth faster than the default -Os.
+ifeq ($(FREE_CLOCK),1)
+GROUPS += free_clock
+free_clock_TOPLEVEL := tnb_top_free_clock_tb
+free_clock_FILELIST := $(FILELIST)
+free_clock_SOURCES := dv/tb/tnb_top_free_clock_tb.vlt dv/tb/tnb_top_free_clock_tb.sv
+free_clock_FLAGS := --timing --no-public-flat-rw -MAKEFLAGS OPT_FAST=-O2
+free_clock_MODULES := test_read_timeout
+free_clock_DIR := $(BUILD)/sim_free_clock
+endif
 top_TOPLEVEL := $(TOPLEVEL)
 top_FILELIST := $(FILELIST)
 top_DIR := $(BUILD)/sim

@@ -1,5 +1,8 @@
+import time
+
 import cocotb
-from cocotb.triggers import First, ReadOnly, RisingEdge, Timer
+from cocotb.clock import Clock
+from cocotb.triggers import Edge, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
@@ -12,8 +15,11 @@ from tb.model import (
 from tb.tlp_stream import TnbTlp, header_dwords, tlp_diff
 
 MAKE_TARGET = "make test MODULE=test_read_timeout"
+FREE_CLOCK_TARGET = "make test MODULE=test_read_timeout FREE_CLOCK=1"
 PERIODS = (1, 7, 10)  # CPL_TIMEOUT values in microseconds run per cycle
 LONG_PERIOD = 50_000
+MIDDLE_PERIOD = 5_000
+SHORT_PERIOD = 10
 JUST_UNDER = 48  # the far completer queues the completion this many cycles before T
 ANSWER_DELAY = 32  # cycles from a lone timeout to its answer offered on TX X
 SHORT_TAGS = 32
@@ -25,6 +31,8 @@ SEGMENTS = {0: (5, 0x0000_0000_7100_0000), 1: (2, 0x0000_0070_0000_0000)}
 # SETUP
 async def start(dut, seed, watchdog, mps=(256, 256), mrrs=(512, 512), ext_tag=(True, True), credits=None,
                 tx_pause=0.0, rx_gaps=0.2):
+    if free_clock(dut):
+        await align_clock(dut)
     env = Env(dut, seed=seed, watchdog=watchdog)
     env.backpressure(tx_pause=tx_pause, rx_gaps=rx_gaps)
     # limits set before the reset, because a limit may only grow afterwards
@@ -40,7 +48,7 @@ async def start(dut, seed, watchdog, mps=(256, 256), mrrs=(512, 512), ext_tag=(T
 
 
 def report(env, text):
-    env.log.info("RESULT %s (%s)", text, MAKE_TARGET)
+    env.log.info("RESULT %s (%s)", text, FREE_CLOCK_TARGET if free_clock(env.dut) else MAKE_TARGET)
 
 
 def period_cycles(microseconds):
@@ -197,67 +205,134 @@ async def read_error_log(side):
 
 
 # FAST FORWARD
-PER_CYCLE_TASKS = ("Env.run", "TxSink._run")
+WAKE_PORTS = ("tx_tvalid", "np_grant")
+PER_CYCLE_TASKS = ["Env.run", "TxSink._run", "TxSink._run"]
+IDLE_MINIMUM = 1_000  # shorter idle stretches run cycle by cycle
+IDLE_MARGIN = 200  # cycles run cycle by cycle ahead of a far completion or the end of the window
 
 
-def per_cycle_tasks(dut):
-    waiting = cocotb.scheduler._trigger2coros.get(RisingEdge(dut.i_clk), [])
-    return [task for task in waiting if getattr(task._coro, "__qualname__", "") in PER_CYCLE_TASKS]
+def idle(env):
+    """Nothing on either stream and no credit return due."""
+    return all(side.ctrl.rx_idle() and not side.ctrl.tx_beats and not side.ctrl.returns for side in env.sides)
+
+
+def free_clock(dut):
+    """The build of tnb_top_free_clock_tb, which can clock the bridge by itself."""
+    return hasattr(dut, "i_free_clock")
+
+
+async def align_clock(dut):
+    """Start the environment on a multiple of the clock period, where the wrapper's clock has its edges."""
+    dut.i_free_clock.setimmediatevalue(0)
+    phase = int(get_sim_time("ps")) % CLOCK_PS
+    if phase:
+        await Timer(CLOCK_PS - phase, "ps")
+
+
+def clock_tasks(dut):
+    """The tasks waiting for an edge of i_clk, and the task of the clock itself."""
+    waiting = cocotb.scheduler._trigger2coros
+    edges = [task for trigger in (RisingEdge(dut.i_clk), FallingEdge(dut.i_clk), Edge(dut.i_clk))
+             for task in waiting.get(trigger, [])]
+    clocks = [task for tasks in waiting.values() for task in tasks
+              if getattr(task._coro, "__qualname__", "") == "Clock.start"]
+    return edges, clocks
 
 
 async def fast_forward(env, until):
-    """Let the clock run alone until cycle until, or until a TX valid or an NP grant rises.
+    """Let the wrapper clock the bridge alone until cycle until, or until a TX valid or an NP grant rises.
 
-    Every per-cycle coroutine of the environment is killed for the wait and started again after it, and
-    the cycle count is advanced by the clock edges that passed. The cycle loop samples the ports before
-    the design takes an edge, so a valid that rose at the last edge is first seen at the next one, where
-    the restarted loop takes it. It needs the streams idle and no random backpressure, because the
-    controller models sample nothing while it lasts."""
+    The per-cycle coroutines and the cocotb clock are stopped for the wait. The wrapper takes the clock in
+    the high phase of a cycle and gives it back in the low phase, when both sources agree, and the loops and
+    the clock restart before the next edge. The cycle count is advanced by the periods that passed, and the
+    wrapper's own count of bridge edges must agree. The cycle loop samples the ports before the design takes
+    an edge, so a valid that rose at the last edge is first seen at the next one, where the restarted loop
+    takes it. Nothing happens unless the streams are idle, no credit return is due and no TX valid or NP
+    grant is high after the first edge, and random backpressure must be off, because the controller models
+    sample nothing while the wrapper has the clock."""
     dut = env.dut
     for side in env.sides:
-        assert side.ctrl.rx_idle() and not side.ctrl.tx_beats, f"fast forward with side {side.name} busy"
         assert side.ctrl.sink._pause_generator is None and side.ctrl.source._pause_generator is None, \
             "fast forward with random backpressure"
+    wake = [getattr(dut, f"o_{side.name.lower()}_{port}") for side in env.sides for port in WAKE_PORTS]
     await RisingEdge(dut.i_clk)
     await ReadOnly()
-    if env.cycle >= until:
+    if env.cycle >= until or not idle(env) or any(signal.value.binstr != "0" for signal in wake):
         return 0
     for side in env.sides:
         due = [job.due for job in side.mem.jobs]
         assert not due or min(due) > until, f"fast forward past a far completion due in cycle {min(due)}"
-
-    tasks = per_cycle_tasks(dut)
-    names = sorted(task._coro.__qualname__ for task in tasks)
-    assert names == ["Env.run", "TxSink._run", "TxSink._run"], f"per-cycle coroutines found: {names}"
-    for task in tasks:
-        task.kill()
     start_cycle = env.cycle
-    start_time = get_sim_time("ps")
+    start_time = int(get_sim_time("ps"))
+    start_count = dut.o_cycles.value.integer
+    assert start_time % CLOCK_PS == 0, f"edge at {start_time} ps, off the period of the wrapper's clock"
 
-    # a quarter period after the edge of cycle until, so no edge is on the boundary
-    wake = [RisingEdge(getattr(dut, f"o_{side.name.lower()}_{port}"))
-            for side in env.sides for port in ("tx_tvalid", "np_grant")]
-    await First(Timer((until - start_cycle) * CLOCK_PS + CLOCK_PS // 4, "ps"), *wake)
+    # stop the loops and the clock
+    edges, clocks = clock_tasks(dut)
+    names = sorted(task._coro.__qualname__ for task in edges)
+    assert names == PER_CYCLE_TASKS, f"coroutines waiting for the clock: {names}"
+    assert len(clocks) == 1, f"{len(clocks)} clock coroutines"
+    for task in edges + clocks:
+        task.kill()
+
+    # both clocks are high a quarter period after the edge
+    await Timer(CLOCK_PS // 4, "ps")
+    dut.i_free_clock.value = 1
+    await First(Timer((until - start_cycle) * CLOCK_PS, "ps"), *(RisingEdge(signal) for signal in wake))
     await ReadOnly()
-    passed = int(get_sim_time("ps") - start_time) // CLOCK_PS
+    elapsed = int(get_sim_time("ps")) - start_time
+    passed = elapsed // CLOCK_PS
     env.cycle = start_cycle + passed
     env.model.now = env.cycle
+
+    # both are low three quarters of a period after the edge
+    await Timer(CLOCK_PS * 3 // 4 - elapsed % CLOCK_PS, "ps")
+    dut.i_clk.value = 0
+    dut.i_free_clock.value = 0
     cocotb.start_soon(env.run())
     for side in env.sides:
         sink = side.ctrl.sink
         sink._run_cr = cocotb.start_soon(sink._run())
+    await Timer(CLOCK_PS // 4, "ps")
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, units="ps").start())
     await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    counted = (dut.o_cycles.value.integer - start_count) % (1 << 64)
+    assert counted == env.cycle - start_cycle, (f"fast forward from cycle {start_cycle}: the bridge took {counted} "
+                                                f"edges, the testbench counted {env.cycle - start_cycle}")
     return passed
 
 
 # TIMEOUT WINDOW
+def check_answers(env, microseconds, case, failures):
+    """The dropped piece answered inside the window, and the completion just under T delivered."""
+    side, plan, dropped, early, all_ones = case
+    far = side.peer
+    label = f"T = {microseconds} us, {'all-ones' if all_ones else 'Completer Abort'}, read from {side.name}"
+    request = plan.sole_request(dropped, label)
+    elapsed = dropped.completions[0].offered - request.cycle
+    report(env, f"synthesized answer {label}: {elapsed} cycles after the piece left TX {far.name}, "
+                f"window {window_text(microseconds)}")
+    if not inside_window(elapsed, microseconds):
+        failures.append(f"{label}: answer {elapsed} cycles after the piece, outside {window_text(microseconds)}")
+    failures += [f"{label}: {text}" for text in synthesized_problems(dropped, all_ones, side.state.max_payload)]
+
+    request = plan.sole_request(early, label)
+    taken = rx_cycle(far, request.sent[0][1])
+    env.log.info("%s: piece in cycle %d, answer offered in cycle %d, completion just under T taken on RX %s in "
+                 "cycle %s", label, request.cycle, dropped.completions[0].offered, far.name, taken)
+    if taken is None or taken - request.cycle > period_cycles(microseconds) - JUST_UNDER // 2:
+        failures.append(f"{label}: stimulus: completion header taken on RX {far.name} in cycle {taken}, "
+                        f"not under T after the piece in cycle {request.cycle}")
+    failures += [f"{label}, completion just under T: {text}" for text in delivered_problems(early, far)]
+
+
 async def window_round(env, microseconds, all_ones, failures):
     """One dropped read and one read answered just under T from each host at once."""
     period = period_cycles(microseconds)
     for side in env.sides:
         await env.set_read_timeout(side, microseconds, all_ones)
     await env.quiesce()
-    mode = "all-ones" if all_ones else "Completer Abort"
     cases = []
     for number, side in enumerate(env.sides):
         plan = FarPlan(env, side)
@@ -266,27 +341,59 @@ async def window_round(env, microseconds, all_ones, failures):
         # one-piece reads, the dropped one across a 256-byte boundary so that an all-ones answer splits
         dropped = plan.read(window, base + 0x54, 400, [Answer(drop=True)], tc=number + 1)
         early = plan.read(window, base + 0x800 + 0x21, 300, [Answer(latency=period - JUST_UNDER)])
-        cases.append((side, plan, dropped, early))
-    await wait_reads(env, [handle for case in cases for handle in case[2:]], period * 9 // 8 + 4_000,
+        cases.append((side, plan, dropped, early, all_ones))
+    await wait_reads(env, [handle for case in cases for handle in case[2:4]], period * 9 // 8 + 4_000,
                      f"reads at T = {microseconds} us")
+    for case in cases:
+        check_answers(env, microseconds, case, failures)
 
-    for side, plan, dropped, early in cases:
-        far = side.peer
-        label = f"T = {microseconds} us, {mode}, read from {side.name}"
-        request = plan.sole_request(dropped, label)
-        elapsed = dropped.completions[0].offered - request.cycle
-        report(env, f"synthesized answer {label}: {elapsed} cycles after the piece left TX {far.name}, "
-                    f"window {window_text(microseconds)}")
-        if not inside_window(elapsed, microseconds):
-            failures.append(f"{label}: answer {elapsed} cycles after the piece, outside {window_text(microseconds)}")
-        failures += [f"{label}: {text}" for text in synthesized_problems(dropped, all_ones, side.state.max_payload)]
 
-        request = plan.sole_request(early, label)
-        taken = rx_cycle(far, request.sent[0][1])
-        if taken is None or taken - request.cycle > period - JUST_UNDER // 2:
-            failures.append(f"{label}: stimulus: completion header taken on RX {far.name} in cycle {taken}, "
-                            f"not under T after the piece in cycle {request.cycle}")
-        failures += [f"{label}, completion just under T: {text}" for text in delivered_problems(early, far)]
+async def window_both_modes_at_once(dut, microseconds, seed):
+    """Side A in Completer Abort mode and side B in all-ones mode each wait for a dropped piece and a completion
+    just under T. On the wrapper build the bridge runs alone through every idle stretch, and on the normal
+    build the same run goes cycle by cycle."""
+    period = period_cycles(microseconds)
+    fast = free_clock(dut)
+    env = await start(dut, seed, watchdog=period * 9 // 8 + 400_000, rx_gaps=0.0)
+    failures = []
+    cases = []
+    for side in env.sides:
+        await env.set_read_timeout(side, microseconds, side is env.b)
+    await env.quiesce()
+    for number, side in enumerate(env.sides):
+        plan = FarPlan(env, side)
+        dropped = plan.read(number, 0x3_0000 + 0x54, 400, [Answer(drop=True)])
+        early = plan.read(number, 0x3_0800 + 0x21, 300, [Answer(latency=period - JUST_UNDER)])
+        cases.append((side, plan, dropped, early, side is env.b))
+    handles = [handle for case in cases for handle in case[2:4]]
+    await env.wait_for(lambda: all(len(case[1].requests(handle)) == 1 for case in cases for handle in case[2:4]),
+                       2_000, "pieces on TX")
+    await env.cycles(100)
+
+    # cycle by cycle around the far completions and the answers
+    first_cycle = env.cycle
+    limit = env.cycle + period * 9 // 8 + 4_000
+    alone = 0
+    alone_seconds = 0.0
+    wall = time.monotonic()
+    while not all(handle.finished for handle in handles) and env.cycle < limit:
+        due = [job.due for side in env.sides for job in side.mem.jobs]
+        target = min(due + [limit]) - IDLE_MARGIN
+        if fast and idle(env) and target > env.cycle + IDLE_MINIMUM:
+            started = time.monotonic()
+            alone += await fast_forward(env, target)
+            alone_seconds += time.monotonic() - started
+        else:
+            await env.cycles(64)
+    wall = time.monotonic() - wall
+    env.log.info("wait from cycle %d to %d: %d cycles in %.0f s wall clock, %d of them with the bridge clocked alone "
+                 "in %.0f s", first_cycle, env.cycle, env.cycle - first_cycle, wall, alone, alone_seconds)
+    await wait_reads(env, handles, 4_000, f"reads at T = {microseconds} us")
+
+    for case in cases:
+        check_answers(env, microseconds, case, failures)
+    env.check()
+    assert not failures, f"{len(failures)} failure(s):\n  " + "\n  ".join(failures)
 
 
 @cocotb.test()
@@ -306,56 +413,28 @@ async def test_timeout_window_1_7_and_10_us_both_modes(dut):
 
 @cocotb.test(skip=True)
 async def test_timeout_window_50000_us_both_modes(dut):
-    """T = 50,000 us: the same checks as at 1 to 10 us, with the clock run alone through each wait.
+    """T = 50,000 us, both modes at once, with the bridge clocked alone through every idle stretch.
 
-    Skipped unless named with TESTCASE, because 32 million cycles take about an hour on the shared build
-    machine even with only the clock coroutine left (about 120 us per cycle measured)."""
-    period = period_cycles(LONG_PERIOD)
-    env = await start(dut, "window_driftwood", watchdog=period * 9 // 8 + 400_000, rx_gaps=0.0)
-    failures = []
-    cases = []
-    for number, side in enumerate(env.sides):
-        # side A in Completer Abort mode, side B in all-ones mode, both waiting at once
-        all_ones = side is env.b
-        await env.set_read_timeout(side, LONG_PERIOD, all_ones)
-    await env.quiesce()
-    for number, side in enumerate(env.sides):
-        plan = FarPlan(env, side)
-        dropped = plan.read(number, 0x3_0000 + 0x54, 400, [Answer(drop=True)])
-        early = plan.read(number, 0x3_0800 + 0x21, 300, [Answer(latency=period - JUST_UNDER)])
-        cases.append((side, plan, dropped, early, side is env.b))
-    handles = [handle for case in cases for handle in case[2:4]]
-    await env.wait_for(lambda: all(len(case[1].requests(handle)) == 1 for case in cases for handle in case[2:4]),
-                       2_000, "pieces on TX")
-    await env.cycles(100)
+    Skipped unless named with TESTCASE, and run on the FREE_CLOCK=1 build only, because the 32 million cycles
+    of the window take hours when Python runs every cycle."""
+    assert free_clock(dut), f"T = {LONG_PERIOD} us runs only on the wrapper build ({FREE_CLOCK_TARGET})"
+    await window_both_modes_at_once(dut, LONG_PERIOD, "window_driftwood")
 
-    # the clock runs alone except around the far completions and the answers
-    limit = env.cycle + period * 9 // 8 + 4_000
-    skipped = 0
-    while not all(handle.finished for handle in handles) and env.cycle < limit:
-        due = [job.due for side in env.sides for job in side.mem.jobs]
-        target = min(due + [limit]) - 200
-        idle = all(side.ctrl.rx_idle() and not side.ctrl.tx_beats for side in env.sides)
-        if idle and target > env.cycle + 1_000:
-            skipped += await fast_forward(env, target)
-        else:
-            await env.cycles(64)
-    env.log.info("fast forward: %d of %d cycles with the clock alone", skipped, env.cycle)
-    await wait_reads(env, handles, 4_000, f"reads at T = {LONG_PERIOD} us")
 
-    for side, plan, dropped, early, all_ones in cases:
-        far = side.peer
-        label = f"T = {LONG_PERIOD} us, {'all-ones' if all_ones else 'Completer Abort'}, read from {side.name}"
-        request = plan.sole_request(dropped, label)
-        elapsed = dropped.completions[0].offered - request.cycle
-        report(env, f"synthesized answer {label}: {elapsed} cycles after the piece left TX {far.name}, "
-                    f"window {window_text(LONG_PERIOD)}")
-        if not inside_window(elapsed, LONG_PERIOD):
-            failures.append(f"{label}: answer {elapsed} cycles after the piece, outside {window_text(LONG_PERIOD)}")
-        failures += [f"{label}: {text}" for text in synthesized_problems(dropped, all_ones, side.state.max_payload)]
-        failures += [f"{label}, completion just under T: {text}" for text in delivered_problems(early, far)]
-    env.check()
-    assert not failures, f"{len(failures)} failure(s):\n  " + "\n  ".join(failures)
+@cocotb.test(skip=True)
+async def test_timeout_window_5000_us_both_modes(dut):
+    """The 50,000 us sequence at T = 5,000 us, on the FREE_CLOCK=1 build and only when named with TESTCASE."""
+    assert free_clock(dut), f"T = {MIDDLE_PERIOD} us runs only on the wrapper build ({FREE_CLOCK_TARGET})"
+    await window_both_modes_at_once(dut, MIDDLE_PERIOD, "window_driftwood")
+
+
+@cocotb.test(skip=True)
+async def test_timeout_window_10_us_both_modes_at_once(dut):
+    """The 50,000 us sequence at T = 10 us, skipped unless named with TESTCASE.
+
+    Run on both builds, it must give the same cycles, so the fast forward of the wrapper build is checked
+    against the normal build going cycle by cycle."""
+    await window_both_modes_at_once(dut, SHORT_PERIOD, "window_driftwood")
 
 
 # QUARANTINE
