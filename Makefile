@@ -55,18 +55,32 @@ VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall dv/lint.vlt
 LINT_SIM := -f $(FILELIST)
 LINT_SYNTHESIS := -DTNB_ASAP7_MACROS syn/tnb_macros_bb.sv -f $(FILELIST)
 
+# Parameters of the top for lint and elab, pairs of name and value as in PNR_PARAMS_<unit>, for
+# example make lint elab TOPLEVEL=tnb_ord TOP_PARAMS='$(PNR_PARAMS_tnb_ord)'
+TOP_PARAMS ?=
+TOP_PARAM_PAIRS = $(if $(strip $(TOP_PARAMS)),$(shell printf '%s=%s ' $(TOP_PARAMS)))
+VERILATOR_PARAM_FLAGS = $(addprefix -G,$(TOP_PARAM_PAIRS))
+SLANG_PARAM_FLAGS = $(foreach pair,$(TOP_PARAM_PAIRS),-G $(pair))
+# A unit linted alone leaves the other modules and most package items unused, which the lint
+# of tnb_top checks
+UNIT_LINT_VLT := $(BUILD)/lint/unit.vlt
+VERILATOR_UNIT_FLAGS = $(if $(filter-out tnb_top,$(TOPLEVEL)),$(UNIT_LINT_VLT))
+SLANG_UNIT_FLAGS = $(if $(filter-out tnb_top,$(TOPLEVEL)),-Wno-unused-def \
+	-Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine)
+
 lint:
 	@mkdir -p $(BUILD)/lint $(BUILD)/status
 	@rm -f $(BUILD)/status/lint
+	@printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*rtl/*_pkg.sv"\n' > $(UNIT_LINT_VLT)
 	@status=passed; \
 	for build in sim synthesis; do \
 	  if [ $$build = sim ]; then sources="$(LINT_SIM)"; else sources="$(LINT_SYNTHESIS)"; fi; \
 	  for tool in verilator slang; do \
 	    log=$(BUILD)/lint/$$tool-$$build.log; \
 	    if [ $$tool = verilator ]; then \
-	      command="verilator $(VERILATOR_LINT_FLAGS) $$sources --top-module $(TOPLEVEL)"; \
+	      command="verilator $(VERILATOR_LINT_FLAGS) $$sources --top-module $(TOPLEVEL) $(VERILATOR_UNIT_FLAGS) $(VERILATOR_PARAM_FLAGS)"; \
 	    else \
-	      command="slang $(SLANG_FLAGS) $$sources --top $(TOPLEVEL)"; \
+	      command="slang $(SLANG_FLAGS) $$sources --top $(TOPLEVEL) $(SLANG_UNIT_FLAGS) $(SLANG_PARAM_FLAGS)"; \
 	    fi; \
 	    if $$command > $$log 2>&1; then \
 	      echo "lint $$tool $$build: passed"; \
@@ -89,7 +103,7 @@ elab:
 	for build in sim synthesis; do \
 	  if [ $$build = sim ]; then sources="$(ELAB_SIM)"; else sources="$(ELAB_SYNTHESIS)"; fi; \
 	  if ! TMPDIR=/tmp ELAB_TOP=$(TOPLEVEL) ELAB_NAME=$$build ELAB_OUT=$(BUILD)/elab/$$build \
-	      ELAB_ARGS="$$sources" yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl; then \
+	      ELAB_ARGS="$$sources $(SLANG_PARAM_FLAGS)" yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl; then \
 	    echo "elab $$build: FAILED ($(BUILD)/elab/$$build.log)"; status=failed; \
 	  fi; \
 	done; \
@@ -107,6 +121,10 @@ npt_TOPLEVEL := tnb_npt
 npt_FILELIST := $(FILELIST)
 npt_MODULES := test_npt
 npt_DIR := $(BUILD)/sim_npt
+# A reduced unit is built with its sizes as Verilator options, for example
+# NPT_PARAMS='-GTAGS=32 -GTAG_W=5 -GSHORT_TAGS=8', and the testbench reads them from the design
+NPT_PARAMS ?=
+npt_FLAGS := $(NPT_PARAMS)
 # The timer wheel runs tens of millions of cycles, so its clock is generated in the testbench
 # module rather than by cocotb
 GROUPS += wheel

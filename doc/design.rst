@@ -172,14 +172,16 @@ Storage
      - NP queue, 32 entries, and Cpl queue, 128 entries
      - ``tnb_ord_queue`` in flops, one sticky eligible flag per entry
    * - npt
-     - completion buffer, four banks of 256 x 512
-     - ``tnb_ram_1p`` on two ``fakeram7_256x256`` per bank
+     - completion buffer, four banks of 256 x 512 (2 ``TAGS`` x 512)
+     - ``tnb_ram_1p`` on two ``fakeram7_256x256`` per bank, or on two ``fakeram7_64x256`` per bank up to 32 tags
    * - npt
-     - tag context, 128 x 64 (read fields of the first piece)
-     - ``tnb_ram_1r1w`` on one ``fakeregfile_128x64``
+     - tag context, 128 x 64 (``TAGS`` x 64, read fields of the first piece)
+     - ``tnb_ram_1r1w`` on one ``fakeregfile_128x64``, or in flops up to 64 tags
    * - npt
      - next-piece links and last lines, emission payload FIFO of 8 beats
      - flops
+
+The RAM wrappers keep an array of at most 4,096 bits in flops, because the flow maps no memory of that size to a macro, and put a larger one on macros. A 256-bit wide array of at most 64 words takes ``fakeram7_64x256`` and leaves its upper words unused.
 
 ``tnb_fifo`` and ``tnb_ord_queue`` take their write pointer, read pointer and entry count from one module, ``tnb_fifo_ptr``, which also carries the overflow and pointer assertions of both.
 
@@ -204,7 +206,7 @@ Ordering stamps
 
 rx X counts every posted write it routes to the P queue at S3. Each such write ends in exactly one push (``p_hdr_valid``) or one drop after S3 (``p_drop``, a Length mismatch found after S3), and ord XY numbers writes in that order, so its number for a write equals rx X's count when the write passed S3. A read or a completion part takes the count at S3 as its stamp, the number of the first write it must not pass. Numbers are ``ARRIVAL_W`` bits and at most 63 writes are ever unretired.
 
-A write retires when egr Y pulses ``p_retire`` (the header of its only or second part is taken by TX Y) or when it is dropped. Retirement is in number order today, but ord keeps a retired flag per number so that later drops at ord can retire out of order. An NP or Cpl entry is eligible once every number below its stamp has retired, or at once if its ``bypass`` bit is set. Because numbers wrap, every entry keeps a sticky eligible flag that is set in the first cycle the retire pointer is at or past its stamp, and every entry is checked in every cycle.
+A write retires when egr Y pulses ``p_retire`` (the header of its only or second part is taken by TX Y) or when it is dropped. ord registers ``p_retire`` before it marks the write retired, because the pulse follows the TX handshake. The retire pointer and the header room therefore see a started write one cycle after its start, and the reads and completions behind it become eligible one cycle later, which ordering always allows. Retirement is in number order today, but ord keeps a retired flag per number so that later drops at ord can retire out of order. An NP or Cpl entry is eligible once every number below its stamp has retired, or at once if its ``bypass`` bit is set. Because numbers wrap, every entry keeps a sticky eligible flag that is set in the first cycle the retire pointer is at or past its stamp, and every entry is checked in every cycle.
 
 Tags and pieces
 ~~~~~~~~~~~~~~~
@@ -219,8 +221,10 @@ Tag tracker
 ``tnb_npt`` is built from three units:
 
 - ``tnb_npt_tags``: tag state flops, request state, the ready-tag pick, the completion check, the timer wheel and quarantine, and the descriptor push. It follows the tag pipeline model (Protocol models, Tag pipeline model and Decisions).
-- ``tnb_npt_buf``: the completion buffer (four banks, each two ``fakeram7_256x256`` through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
-- ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 128), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
+- ``tnb_npt_buf``: the completion buffer (four banks, each two 256 x 256 macros through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
+- ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 64), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
+
+The tag count is a parameter of ``tnb_npt`` and of its units: ``TAGS``, ``TAG_W`` and ``SHORT_TAGS``, which default to the 128, 7 and 32 of ``tnb_pkg``. ``TAGS`` must be ``2**TAG_W``, from 8 to 128, and ``SHORT_TAGS`` at most ``TAGS``. The buffer has 8 ``TAGS`` lines of ``TAG_W + 3`` address bits, and the ports toward the other units keep the widths of the package. Tags at or above ``TAGS`` are never shown ready, so a completion that names one fails the check and is unexpected. The product is built at the default size. ``PNR_PARAMS_tnb_npt`` gives ``make pnr`` 8 tags, the fewest the unit takes, but the completion datapath does not shrink with the tags and keeps the unit past the cell limit of the layout (doc/synthesis.rst, Sizes of the units). At a reduced size a read of more pieces than the unit has tags never finishes, because each piece holds its tag until its read is answered.
 
 The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, and the prescaler and the timer wheels in ``tnb_npt_wheel``. Under ``tnb_npt_emit`` sit the completion stage (``tnb_npt_emit_cpl``), the line walk and payload FIFO (``tnb_npt_emit_data``), and the head ring with the started headers and the release port (``tnb_npt_emit_heads``). The types they share are in ``tnb_npt_pkg``.
 
@@ -395,7 +399,9 @@ All outputs are registered. ``x`` stands for ``a`` or ``b``.
 
 Events are taken from the inputs registered once, so an event pulse comes two cycles after the input edge. ``tnb_top`` also gates ``o_rx_tready``, ``o_np_grant`` and ``o_tx_tvalid`` of a side with its raw link-state inputs (like the global reset), so no transfer is taken in the cycles before the units see the function reset.
 
-The flush has finished once ``i_idle`` has been high for two cycles after the last event. Re-arm is registered and pulses ``o_epoch``.
+The drop pulses are registered before they reach the ``CONT_DROPPED`` adder, because the ones from rx follow the RX handshake and with it the raw link-state inputs. A drop therefore shows in ``CONT_DROPPED`` two cycles after its pulse. A register write to ``CONT_DROPPED`` clears the count together with the registered pulses, which came before it, so the drops of the write's own cycle are counted after the clear.
+
+The flush has finished once ``i_idle`` has been high for two cycles after the last event. A unit holds ``o_idle`` low in the cycle of each drop pulse, so the flush cannot finish before the last registered pulse has been added, and ``CONT_DROPPED`` is complete whenever ``CONT_STATUS`` bit 1 reads 1 (assertion ``a_flushed_counted``). Re-arm is registered and pulses ``o_epoch``.
 
 Containment in the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,109 +1,151 @@
 // Tag tracker of one read direction: proxy tags, completion buffer and answer emission.
 module tnb_npt
   import tnb_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  cfg_state_t                    i_near_cfg,
-    input  cfg_state_t                    i_far_cfg,
-    input  logic       [TIMEOUT_US_W-1:0] i_timeout_us,
-    input  logic                          i_all_ones,
-    output logic                          o_tag_ready,
-    output logic       [       TAG_W-1:0] o_tag,
-    input  logic                          i_issue_valid,
-    input  npt_issue_t                    i_issue,
-    input  logic                          i_np_started,
-    input  logic       [       TAG_W-1:0] i_np_started_tag,
-    output logic                          o_np_abandon,
-    input  logic                          i_cpl_valid,
-    input  tlp_hdr_t                      i_cpl_hdr,
-    input  logic       [   ARRIVAL_W-1:0] i_cpl_stamp,
-    input  logic                          i_cpl_beat_valid,
-    input  logic       [      DATA_W-1:0] i_cpl_beat_data,
-    input  logic                          i_cpl_beat_last,
-    input  logic                          i_cpl_abort,
-    output logic                          o_unexp_valid,
-    output tlp_hdr_t                      o_unexp_hdr,
-    output logic                          o_desc_valid,
-    output cpl_desc_t                     o_desc,
-    input  logic                          i_head_valid,
-    input  cpl_desc_t                     i_head,
-    output logic                          o_head_pop,
-    output logic                          o_fcpl_valid,
-    output tlp_hdr_t                      o_fcpl_hdr,
-    output logic       [     BEATS_W-1:0] o_fcpl_beats,
-    output logic       [     BEAT_DW-1:0] o_fcpl_last_dw,
-    input  logic                          i_fcpl_pop,
-    output logic                          o_fcpl_pld_valid,
-    output logic       [      DATA_W-1:0] o_fcpl_pld_data,
-    input  logic                          i_fcpl_pld_pop,
-    input  logic                          i_fcpl_chosen,
-    input  logic                          i_fcpl_started,
-    output logic                          o_fcpl_recall,
-    output logic                          o_cost_release_valid,
-    output logic       [      COST_W-1:0] o_cost_release,
-    input  logic                          i_event,
-    input  logic                          i_near_fail,
-    input  logic                          i_far_fail,
-    input  logic                          i_near_link,
-    input  logic                          i_far_link,
-    input  logic                          i_ans_valid,
-    input  np_desc_t                      i_ans_desc,
-    output logic                          o_ans_pop,
-    output logic                          o_idle
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter  int TAGS       = tnb_pkg::TAGS,
+    parameter  int TAG_W      = tnb_pkg::TAG_W,
+    parameter  int SHORT_TAGS = tnb_pkg::SHORT_TAGS,
+    localparam int LINE_W     = TAG_W + $clog2(SLOT_LINES),
+    localparam int RELEASE_W  = (TAG_W > COST_W) ? TAG_W : COST_W  // head tag or answer cost
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  cfg_state_t                      i_near_cfg,
+    input  cfg_state_t                      i_far_cfg,
+    input  logic       [  TIMEOUT_US_W-1:0] i_timeout_us,
+    input  logic                            i_all_ones,
+    output logic                            o_tag_ready,
+    output logic       [tnb_pkg::TAG_W-1:0] o_tag,
+    input  logic                            i_issue_valid,
+    input  npt_issue_t                      i_issue,
+    input  logic                            i_np_started,
+    input  logic       [tnb_pkg::TAG_W-1:0] i_np_started_tag,
+    output logic                            o_np_abandon,
+    input  logic                            i_cpl_valid,
+    input  tlp_hdr_t                        i_cpl_hdr,
+    input  logic       [     ARRIVAL_W-1:0] i_cpl_stamp,
+    input  logic                            i_cpl_beat_valid,
+    input  logic       [        DATA_W-1:0] i_cpl_beat_data,
+    input  logic                            i_cpl_beat_last,
+    input  logic                            i_cpl_abort,
+    output logic                            o_unexp_valid,
+    output tlp_hdr_t                        o_unexp_hdr,
+    output logic                            o_desc_valid,
+    output cpl_desc_t                       o_desc,
+    input  logic                            i_head_valid,
+    input  cpl_desc_t                       i_head,
+    output logic                            o_head_pop,
+    output logic                            o_fcpl_valid,
+    output tlp_hdr_t                        o_fcpl_hdr,
+    output logic       [       BEATS_W-1:0] o_fcpl_beats,
+    output logic       [       BEAT_DW-1:0] o_fcpl_last_dw,
+    input  logic                            i_fcpl_pop,
+    output logic                            o_fcpl_pld_valid,
+    output logic       [        DATA_W-1:0] o_fcpl_pld_data,
+    input  logic                            i_fcpl_pld_pop,
+    input  logic                            i_fcpl_chosen,
+    input  logic                            i_fcpl_started,
+    output logic                            o_fcpl_recall,
+    output logic                            o_cost_release_valid,
+    output logic       [        COST_W-1:0] o_cost_release,
+    input  logic                            i_event,
+    input  logic                            i_near_fail,
+    input  logic                            i_far_fail,
+    input  logic                            i_near_link,
+    input  logic                            i_far_link,
+    input  logic                            i_ans_valid,
+    input  np_desc_t                        i_ans_desc,
+    output logic                            o_ans_pop,
+    output logic                            o_idle
 );
 
+  // SIZE
+  // A buffer line is the tag followed by the line in its slot, so TAGS is a power of two. Eight
+  // tags hold the pieces of a 4 KB read at an MRRS of 512 bytes. At the full size the buffer
+  // must have the shape that the package gives.
+  localparam bit FULL_SIZE = (TAGS == tnb_pkg::TAGS);
+
+  if ((TAGS != (1 << TAG_W)) || (TAGS < 8) || (TAGS > tnb_pkg::TAGS) || (SHORT_TAGS < 1)
+      || (SHORT_TAGS > TAGS)
+      || (FULL_SIZE && ((LINE_W != tnb_pkg::LINE_W) || (TAGS * SLOT_LINES / BANKS != BANK_LINES))))
+  begin : g_bad_size
+    $error(
+        "tnb_npt: TAGS must be 2**TAG_W from 8 to %0d, and SHORT_TAGS from 1 to TAGS", tnb_pkg::TAGS
+    );
+  end
+
+  // TAGS TOWARD THE EGRESS
+  // The egress only starts a tag that was shown ready, so the bits above TAG_W are zero
+  logic [TAG_W-1:0] ready_tag;
+  logic [TAG_W-1:0] started_tag;
+
+  assign o_tag       = tnb_pkg::TAG_W'(ready_tag);
+  assign started_tag = TAG_W'(i_np_started_tag);
+
+  if (TAG_W < tnb_pkg::TAG_W) begin : g_started_high
+    logic unused_started_high;
+
+    assign unused_started_high = ^i_np_started_tag[tnb_pkg::TAG_W-1:TAG_W];
+  end
+
   // FILL, tags to buffer
-  logic                   fill_valid;
-  logic [ TAG_W-1:0]      fill_tag;
-  logic [       6:0]      fill_dw;
-  logic [       6:0]      fill_dws;
-  logic                   part_written;
-  logic [ TAG_W-1:0]      part_written_tag;
+  logic                      fill_valid;
+  logic [    TAG_W-1:0]      fill_tag;
+  logic [          6:0]      fill_dw;
+  logic [          6:0]      fill_dws;
+  logic                      part_written;
+  logic [    TAG_W-1:0]      part_written_tag;
 
   // BUFFER READS, emission to buffer
-  logic                   rd_valid;
-  logic [LINE_W-1:0]      rd_line;
-  logic                   rd_stall;
-  logic [DATA_W-1:0]      rd_data;
+  logic                      rd_valid;
+  logic [   LINE_W-1:0]      rd_line;
+  logic                      rd_stall;
+  logic [   DATA_W-1:0]      rd_data;
 
   // RELEASES, emission to tags
-  logic                   release_valid;
-  logic [ TAG_W-1:0]      release_tag;
-  logic                   release_drop;
-  logic                   release_ans;
-  logic                   answer_started;
-  logic [ TAG_W-1:0]      answer_started_tag;
+  logic                      release_valid;
+  logic [RELEASE_W-1:0]      release_tag;
+  logic                      release_drop;
+  logic                      release_ans;
+  logic                      answer_started;
+  logic [    TAG_W-1:0]      answer_started_tag;
 
   // CONTAINMENT, tags to emission
-  logic                   take;
-  logic [ TAG_W-1:0]      take_tag;
-  logic                   commit;
-  logic [ TAG_W-1:0]      commit_tag;
-  logic [  TAGS-1:0]      read_gen;
-  logic [  TAGS-1:0][1:0] read_kind;
-  logic [  TAGS-1:0]      read_orphan;
-  logic [  TAGS-1:0]      read_stranded;
-  logic                   reads_idle;
-  logic                   emit_idle;
-  logic                   idle_r;
+  logic                      take;
+  logic [    TAG_W-1:0]      take_tag;
+  logic                      commit;
+  logic [    TAG_W-1:0]      commit_tag;
+  logic [     TAGS-1:0]      read_gen;
+  logic [     TAGS-1:0][1:0] read_kind;
+  logic [     TAGS-1:0]      read_orphan;
+  logic [     TAGS-1:0]      read_stranded;
+  logic                      reads_idle;
+  logic                      emit_idle;
+  logic                      idle_r;
 
   // The requester side's link state does not change what happens to its reads
-  logic                   unused_link;
+  logic                      unused_link;
 
   assign unused_link = i_near_link;
 
-  tnb_npt_tags u_tags (
+  tnb_npt_tags #(
+      .TAGS      (TAGS),
+      .TAG_W     (TAG_W),
+      .SHORT_TAGS(SHORT_TAGS)
+  ) u_tags (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_far_cfg           (i_far_cfg),
       .i_timeout_us        (i_timeout_us),
       .o_tag_ready         (o_tag_ready),
-      .o_tag               (o_tag),
+      .o_tag               (ready_tag),
       .i_issue_valid       (i_issue_valid),
       .i_issue             (i_issue),
       .i_np_started        (i_np_started),
-      .i_np_started_tag    (i_np_started_tag),
+      .i_np_started_tag    (started_tag),
       .o_np_abandon        (o_np_abandon),
       .i_cpl_valid         (i_cpl_valid),
       .i_cpl_hdr           (i_cpl_hdr),
@@ -144,7 +186,10 @@ module tnb_npt
       .o_cost_release      (o_cost_release)
   );
 
-  tnb_npt_buf u_buf (
+  tnb_npt_buf #(
+      .TAGS (TAGS),
+      .TAG_W(TAG_W)
+  ) u_buf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cpl_valid       (i_cpl_valid),
@@ -164,14 +209,17 @@ module tnb_npt
       .o_rd_data         (rd_data)
   );
 
-  tnb_npt_emit u_emit (
+  tnb_npt_emit #(
+      .TAGS (TAGS),
+      .TAG_W(TAG_W)
+  ) u_emit (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_near_cfg          (i_near_cfg),
       .i_all_ones          (i_all_ones),
       .i_issue_valid       (i_issue_valid),
       .i_issue             (i_issue),
-      .i_issue_tag         (o_tag),
+      .i_issue_tag         (ready_tag),
       .i_head_valid        (i_head_valid),
       .i_head              (i_head),
       .o_head_pop          (o_head_pop),
@@ -240,6 +288,17 @@ module tnb_npt
   a_link_of_failed_side :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event |-> (!i_near_link || i_near_fail) && (!i_far_link || i_far_fail));
+
+  // Tags from the other units are tags this unit showed or pushed, so they are below TAGS
+  localparam logic [tnb_pkg::TAG_W:0] TAG_LIMIT = (tnb_pkg::TAG_W + 1)'(TAGS);
+
+  a_started_tag_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_np_started |-> {1'b0, i_np_started_tag} < TAG_LIMIT);
+
+  a_head_tag_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid |-> {1'b0, i_head.head_tag} < TAG_LIMIT);
 
   a_idle_owes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

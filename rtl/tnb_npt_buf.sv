@@ -1,7 +1,16 @@
 // Completion buffer of the tag tracker, with the fill rotator and the emission read port.
 module tnb_npt_buf
   import tnb_pkg::*;
-(
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter  int TAGS       = tnb_pkg::TAGS,
+    parameter  int TAG_W      = tnb_pkg::TAG_W,
+    localparam int LINE_W     = TAG_W + $clog2(SLOT_LINES),
+    localparam int LINES      = TAGS * SLOT_LINES,
+    localparam int BANK_LINES = LINES / BANKS
+    // verilator lint_on VARHIDDEN
+) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_cpl_valid,

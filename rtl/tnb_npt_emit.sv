@@ -2,7 +2,15 @@
 module tnb_npt_emit
   import tnb_pkg::*;
   import tnb_npt_pkg::*;
-(
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter  int TAGS      = tnb_pkg::TAGS,
+    parameter  int TAG_W     = tnb_pkg::TAG_W,
+    localparam int LINE_W    = TAG_W + SLOT_W,
+    localparam int RELEASE_W = (TAG_W > COST_W) ? TAG_W : COST_W
+    // verilator lint_on VARHIDDEN
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_state_t i_near_cfg,
@@ -31,7 +39,7 @@ module tnb_npt_emit
     input logic i_rd_stall,
     input logic [DATA_W-1:0] i_rd_data,  // the cycle after an accepted read
     output logic o_release_valid,
-    output logic [TAG_W-1:0] o_release_tag,  // cost of an answer-only read
+    output logic [RELEASE_W-1:0] o_release_tag,  // cost of an answer-only read
     output logic o_release_drop,  // orphaned read, no answer
     output logic o_release_ans,
     output logic o_answer_started,
@@ -191,6 +199,7 @@ module tnb_npt_emit
   // moves on. An event can still recall the answer until its first completion is chosen.
   logic                   take_valid_r;
   cpl_desc_t              take_desc_r;
+  logic      [ TAG_W-1:0] take_head;
   logic                   take_ans_r;  // the stage holds an answer-only read
   ans_t                   take_ans_fields_r;
   logic                   take_all_ones_r;
@@ -214,9 +223,10 @@ module tnb_npt_emit
   assign unused_head = ^{i_head.bypass, i_head.stamp, i_head.kind, take_desc_r.bypass,
                          take_desc_r.stamp, take_desc_r.kind};
 
-  assign take_orphan = !take_ans_r && i_read_orphan[take_desc_r.head_tag];
-  assign take_kind = answer_e'(i_read_kind[take_desc_r.head_tag]);
-  assign take_gen = i_read_gen[take_desc_r.head_tag];
+  assign take_head = TAG_W'(take_desc_r.head_tag);
+  assign take_orphan = !take_ans_r && i_read_orphan[take_head];
+  assign take_kind = answer_e'(i_read_kind[take_head]);
+  assign take_gen = i_read_gen[take_head];
   assign take_move = take_valid_r && !take_orphan && plan_free && head_room && !discard_r
       && !i_event_near;
   assign take_drop = take_valid_r && take_orphan && release_free;
@@ -225,9 +235,9 @@ module tnb_npt_emit
   assign o_head_pop = i_head_valid && !pick_ans && !take_hold;
   assign o_ans_pop = pick_ans && !take_hold;
   assign context_ren = i_rst_n && (o_head_pop || take_hold);
-  assign context_raddr = take_hold ? take_desc_r.head_tag : i_head.head_tag;
+  assign context_raddr = take_hold ? take_head : TAG_W'(i_head.head_tag);
   assign o_take = take_move && !take_ans_r;
-  assign o_take_tag = take_desc_r.head_tag;
+  assign o_take_tag = take_head;
 
   // An answer-only read waiting here when the requester side fails is dropped with it
   always_ff @(posedge i_clk) begin
@@ -284,8 +294,8 @@ module tnb_npt_emit
     read_nxt.ro = read_fields.ro;
     read_nxt.ns = read_fields.ns;
     read_nxt.head_tag = take_desc_r.head_tag;
-    read_nxt.head_last_line = link_last_line_r[take_desc_r.head_tag];
-    read_nxt.head_next = link_next_r[take_desc_r.head_tag];
+    read_nxt.head_last_line = link_last_line_r[take_head];
+    read_nxt.head_next = tnb_pkg::TAG_W'(link_next_r[take_head]);
     read_nxt.end_addr = ADDR_W'(read_fields.read_addr) + read_fields.read_bytes;
     read_nxt.last_addr = ADDR_W'(read_fields.read_addr) + read_fields.read_bytes - 1'b1;
     read_nxt.answer_only = take_ans_r;
@@ -326,7 +336,7 @@ module tnb_npt_emit
   // A recalled answer stops splitting, and its completions already built are dropped later
   logic read_stale;
 
-  assign read_stale = stale(i_read_gen, read_r.answer_only, read_r.gen, read_r.head_tag);
+  assign read_stale = stale(i_read_gen[TAG_W'(read_r.head_tag)], read_r.answer_only, read_r.gen);
   assign plan_move  = read_valid_r && cpl_take && !read_stale;
   assign plan_free  = !read_valid_r || (plan_move && plan_last) || read_stale;
 
@@ -475,6 +485,8 @@ module tnb_npt_emit
   logic                   pld_drop;
 
   tnb_npt_emit_data #(
+      .TAGS     (TAGS),
+      .TAG_W    (TAG_W),
       .PLD_DEPTH(PLD_DEPTH)
   ) u_data (
       .i_clk               (i_clk),
@@ -486,9 +498,9 @@ module tnb_npt_emit
       .i_cmd_flush         (cmd_head.flush),
       .i_cmd_start         (cmd_head.start),
       .i_cmd_last          (cmd_head.last),
-      .i_cmd_head_tag      (cmd_head.head_tag),
+      .i_cmd_head_tag      (TAG_W'(cmd_head.head_tag)),
       .i_cmd_head_last_line(cmd_head.head_last_line),
-      .i_cmd_head_next     (cmd_head.head_next),
+      .i_cmd_head_next     (TAG_W'(cmd_head.head_next)),
       .i_cmd_line          (cmd_head.line),
       .i_cmd_shift         (cmd_head.shift),
       .i_cmd_answer_only   (cmd_head.answer_only),
@@ -560,11 +572,13 @@ module tnb_npt_emit
   logic second_stale;
   logic push_stale;
 
-  assign head_stale = stale(i_read_gen, hdr_head.answer_only, hdr_head.gen, hdr_head.head_tag);
-  assign second_stale = stale(
-      i_read_gen, hdr_second.answer_only, hdr_second.gen, hdr_second.head_tag
+  assign head_stale = stale(
+      i_read_gen[TAG_W'(hdr_head.head_tag)], hdr_head.answer_only, hdr_head.gen
   );
-  assign push_stale = stale(i_read_gen, hdr_in.answer_only, hdr_in.gen, hdr_in.head_tag);
+  assign second_stale = stale(
+      i_read_gen[TAG_W'(hdr_second.head_tag)], hdr_second.answer_only, hdr_second.gen
+  );
+  assign push_stale = stale(i_read_gen[TAG_W'(hdr_in.head_tag)], hdr_in.answer_only, hdr_in.gen);
 
   always_comb begin
     if (hdr_valid && !hdr_pop) begin
@@ -600,17 +614,22 @@ module tnb_npt_emit
   assign o_fcpl_last_dw = hdr_head.last_dw;
 
   // HEADS AND RELEASES
-  logic heads_egress_empty;
-  logic ring_empty;
+  logic                 heads_egress_empty;
+  logic                 ring_empty;
+  logic [RELEASE_W-1:0] push_value;
+
+  assign push_value = take_ans_r ? RELEASE_W'(take_ans_fields_r.cost) : RELEASE_W'(take_head);
 
   tnb_npt_emit_heads #(
+      .TAGS (TAGS),
+      .TAG_W(TAG_W),
       .HEADS(HEADS)
   ) u_heads (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_push              (take_move),
       .i_push_ans          (take_ans_r),
-      .i_push_value        (take_ans_r ? TAG_W'(take_ans_fields_r.cost) : take_desc_r.head_tag),
+      .i_push_value        (push_value),
       .i_push_gen          (take_gen && !take_ans_r),
       .o_push_slot         (push_slot),
       .o_room              (head_room),
@@ -624,13 +643,13 @@ module tnb_npt_emit
       .i_pop_ans           (hdr_head.answer_only),
       .i_pop_gen           (hdr_head.gen),
       .i_pop_slot          (hdr_head.slot),
-      .i_pop_tag           (hdr_head.head_tag),
+      .i_pop_tag           (TAG_W'(hdr_head.head_tag)),
       .i_fcpl_chosen       (i_fcpl_chosen),
       .i_fcpl_started      (i_fcpl_started),
       .o_fcpl_recall       (o_fcpl_recall),
       .o_egress_empty      (heads_egress_empty),
       .i_take_drop         (take_drop),
-      .i_take_drop_tag     (take_desc_r.head_tag),
+      .i_take_drop_tag     (take_head),
       .o_release_free      (release_free),
       .i_read_gen          (i_read_gen),
       .i_read_orphan       (i_read_orphan),
@@ -696,7 +715,7 @@ module tnb_npt_emit
       held_r <= '0;
     end else begin
       if (o_release_valid && !o_release_ans) begin
-        held_r[o_release_tag] <= 1'b0;
+        held_r[TAG_W'(o_release_tag)] <= 1'b0;
       end
       if (i_issue_valid) begin
         held_r[i_issue_tag] <= 1'b1;
@@ -719,7 +738,8 @@ module tnb_npt_emit
   ));
 
   a_answer_of_held_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> held_r[i_head.head_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_head_pop |-> held_r[TAG_W'(i_head.head_tag)]);
 
   // Completion arithmetic
   a_read_size :
@@ -735,7 +755,7 @@ module tnb_npt_emit
   // A stranded read's head tag was released once already, and its drop names it again
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid && !o_release_ans && !o_release_drop |-> held_r[o_release_tag]);
+    o_release_valid && !o_release_ans && !o_release_drop |-> held_r[TAG_W'(o_release_tag)]);
 
   // FIFOs and the output handshake
   a_shown_with_payload :

@@ -1,13 +1,19 @@
 // Payload side of the emission, reading buffer lines in address order into payload beats.
 module tnb_npt_emit_data
   import tnb_pkg::*;
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
 #(
+    parameter  int TAGS        = tnb_pkg::TAGS,
+    parameter  int TAG_W       = tnb_pkg::TAG_W,
     parameter  int PLD_DEPTH   = 8,
     localparam int SLOT_W      = $clog2(SLOT_LINES),
+    localparam int LINE_W      = TAG_W + SLOT_W,
     localparam int LANE_W      = $clog2(BEAT_DW),
     localparam int COUNT_W     = 3,                     // lines or beats of a completion
     localparam int RING_W      = 4,                     // head ring slot
     localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1)
+    // verilator lint_on VARHIDDEN
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -115,8 +121,8 @@ module tnb_npt_emit_data
 
   // A recalled answer's completions still in the command FIFO are skipped without a read or a
   // beat, and the walk of one that is under way reports no more tags
-  assign cmd_stale  = tnb_npt_pkg::stale(i_read_gen, i_cmd_answer_only, i_cmd_gen, i_cmd_head_tag);
-  assign walk_stale = tnb_npt_pkg::stale(i_read_gen, seq_answer_only_r, seq_gen_r, seq_head_r);
+  assign cmd_stale  = tnb_npt_pkg::stale(i_read_gen[i_cmd_head_tag], i_cmd_answer_only, i_cmd_gen);
+  assign walk_stale = tnb_npt_pkg::stale(i_read_gen[seq_head_r], seq_answer_only_r, seq_gen_r);
 
   always_comb begin
     if (!i_cmd_data) begin

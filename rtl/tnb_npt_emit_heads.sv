@@ -1,16 +1,22 @@
 // Head tags of the answers taken by the emission, their start on TX and the tag releases.
 module tnb_npt_emit_heads
   import tnb_pkg::*;
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
 #(
-    parameter  int HEADS  = 16,            // answers taken whose head tag is not yet released
-    localparam int RING_W = $clog2(HEADS)
+    parameter int TAGS = tnb_pkg::TAGS,
+    parameter int TAG_W = tnb_pkg::TAG_W,
+    parameter int HEADS = 16,  // answers taken whose head tag is not yet released
+    localparam int RING_W = $clog2(HEADS),
+    localparam int RELEASE_W = (TAG_W > COST_W) ? TAG_W : COST_W
+    // verilator lint_on VARHIDDEN
 ) (
     input logic i_clk,
     input logic i_rst_n,
     // answer taken
     input logic i_push,
     input logic i_push_ans,  // answer-only read
-    input logic [TAG_W-1:0] i_push_value,  // head tag, or the cost of an answer-only read
+    input logic [RELEASE_W-1:0] i_push_value,  // head tag, or the cost of an answer-only read
     input logic i_push_gen,
     output logic [RING_W-1:0] o_push_slot,
     output logic o_room,
@@ -47,7 +53,7 @@ module tnb_npt_emit_heads
     output logic o_answer_started,
     output logic [TAG_W-1:0] o_answer_started_tag,
     output logic o_release_valid,
-    output logic [TAG_W-1:0] o_release_tag,
+    output logic [RELEASE_W-1:0] o_release_tag,
     output logic o_release_drop,
     output logic o_release_ans
 );
@@ -68,9 +74,9 @@ module tnb_npt_emit_heads
   } out_t;
 
   typedef struct packed {
-    logic             answer_only;
-    logic             gen;
-    logic [TAG_W-1:0] value;
+    logic                 answer_only;
+    logic                 gen;
+    logic [RELEASE_W-1:0] value;
   } ring_t;
 
   localparam int OUT_W = $bits(out_t);
@@ -134,11 +140,11 @@ module tnb_npt_emit_heads
     // Each candidate is checked before the pop selects one.
     if (!staged_head_valid_r || staged_pop) begin
       recall_nxt = staged_spare_valid_r ? tnb_npt_pkg::stale(
-          i_read_gen, staged_spare_r.answer_only, staged_spare_r.gen, staged_spare_r.head_tag) :
-          i_fcpl_pop && tnb_npt_pkg::stale(i_read_gen, i_pop_ans, i_pop_gen, i_pop_tag);
+          i_read_gen[staged_spare_r.head_tag], staged_spare_r.answer_only, staged_spare_r.gen) :
+          i_fcpl_pop && tnb_npt_pkg::stale(i_read_gen[i_pop_tag], i_pop_ans, i_pop_gen);
     end else begin
-      recall_nxt = tnb_npt_pkg::stale(i_read_gen, staged_head_r.answer_only, staged_head_r.gen,
-                                      staged_head_r.head_tag);
+      recall_nxt = tnb_npt_pkg::stale(i_read_gen[staged_head_r.head_tag], staged_head_r.answer_only,
+                                      staged_head_r.gen);
     end
     recall_nxt = recall_nxt && staged_head_valid_nxt && !i_discard && !i_event_near;
   end
@@ -220,26 +226,26 @@ module tnb_npt_emit_heads
   // TX, so that the started report always names a read still held. Both are flagged per ring
   // slot. A recalled answer leaves the ring without a release, because its read has a new answer
   // on the way. An answer-only read has a ring entry too, and its release carries its cost.
-  ring_t              ring_r         [HEADS];
-  logic  [ HEADS-1:0] done_r;
-  logic  [ HEADS-1:0] started_r;
-  ring_t              ring_head;
-  logic  [RING_W-1:0] head_slot;
-  logic  [ PTR_W-1:0] head_push_r;
-  logic  [ PTR_W-1:0] head_release_r;
-  logic               ring_valid;
-  logic               ring_stale;
-  logic               head_release;
-  logic               ring_drop;
-  logic               ring_skip;
-  logic               release_r;
-  logic               release_drop_r;
-  logic               release_ans_r;
-  logic  [ TAG_W-1:0] release_tag_r;
-  logic               tag_done;
-  logic               take_drop;
-  logic               strand_drop;
-  logic  [ TAG_W-1:0] strand_pick_r;
+  ring_t                 ring_r         [HEADS];
+  logic  [    HEADS-1:0] done_r;
+  logic  [    HEADS-1:0] started_r;
+  ring_t                 ring_head;
+  logic  [   RING_W-1:0] head_slot;
+  logic  [    PTR_W-1:0] head_push_r;
+  logic  [    PTR_W-1:0] head_release_r;
+  logic                  ring_valid;
+  logic                  ring_stale;
+  logic                  head_release;
+  logic                  ring_drop;
+  logic                  ring_skip;
+  logic                  release_r;
+  logic                  release_drop_r;
+  logic                  release_ans_r;
+  logic  [RELEASE_W-1:0] release_tag_r;
+  logic                  tag_done;
+  logic                  take_drop;
+  logic                  strand_drop;
+  logic  [    TAG_W-1:0] strand_pick_r;
 
   assign tag_done = i_tag_done;
   assign take_drop = i_take_drop;
@@ -247,7 +253,7 @@ module tnb_npt_emit_heads
   assign ring_head = ring_r[head_slot];
   assign ring_valid = (head_release_r != head_push_r);
   assign ring_stale = tnb_npt_pkg::stale(
-      i_read_gen, ring_head.answer_only, ring_head.gen, ring_head.value
+      i_read_gen[TAG_W'(ring_head.value)], ring_head.answer_only, ring_head.gen
   );
   assign o_room = (PTR_W'(head_push_r - head_release_r) != PTR_W'(HEADS));
   assign o_push_slot = head_push_r[RING_W-1:0];
@@ -344,7 +350,7 @@ module tnb_npt_emit_heads
 
   always_ff @(posedge i_clk) begin
     if (tag_done) begin
-      release_tag_r  <= i_done_tag;
+      release_tag_r  <= RELEASE_W'(i_done_tag);
       release_drop_r <= 1'b0;
       release_ans_r  <= 1'b0;
     end else if (head_release || ring_drop) begin
@@ -352,11 +358,11 @@ module tnb_npt_emit_heads
       release_drop_r <= ring_drop;
       release_ans_r  <= ring_head.answer_only;
     end else if (take_drop) begin
-      release_tag_r  <= i_take_drop_tag;
+      release_tag_r  <= RELEASE_W'(i_take_drop_tag);
       release_drop_r <= 1'b1;
       release_ans_r  <= 1'b0;
     end else if (strand_drop) begin
-      release_tag_r  <= strand_pick_r;
+      release_tag_r  <= RELEASE_W'(strand_pick_r);
       release_drop_r <= 1'b1;
       release_ans_r  <= 1'b0;
     end
@@ -383,7 +389,7 @@ module tnb_npt_emit_heads
   a_chosen_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fcpl_chosen |-> staged_head_valid_r && !recall_r && !tnb_npt_pkg::stale(
-      i_read_gen, staged_head_r.answer_only, staged_head_r.gen, staged_head_r.head_tag
+      i_read_gen[staged_head_r.head_tag], staged_head_r.answer_only, staged_head_r.gen
   ));
 
   a_chosen_room :
@@ -407,12 +413,12 @@ module tnb_npt_emit_heads
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answer_start && !i_discard |-> start_offset < PTR_W'(head_push_r - head_release_r)
       && ring_r[start_entry.slot].answer_only == start_entry.answer_only
-      && (start_entry.answer_only || ring_r[start_entry.slot].value == start_entry.head_tag));
+      && (start_entry.answer_only || ring_r[start_entry.slot].value == RELEASE_W'(start_entry.head_tag)));
 
   a_head_done_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_done && !i_discard |-> done_offset < PTR_W'(head_push_r - head_release_r)
-      && (ring_r[i_done_slot].answer_only || i_done_tag == ring_r[i_done_slot].value));
+      && (ring_r[i_done_slot].answer_only || RELEASE_W'(i_done_tag) == ring_r[i_done_slot].value));
 
   a_ring_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,6 +11,9 @@ package tnb_npt_pkg;
   localparam int RING_W = $clog2(HEADS);
 
   // TYPES
+  // Tag fields keep the width of the full size. A unit built with fewer tags leaves their
+  // upper bits at zero.
+
   // Read fields kept per tag, meaningful for the first piece of a read
   typedef struct packed {
     logic [15:0] requester_id;
@@ -105,10 +108,10 @@ package tnb_npt_pkg;
     return {dws, 2'b00} - 13'(skip_below(first_be[2:0])) - 13'(skip_above(end_be));
   endfunction
 
-  // An answer taken under an older generation of its read was recalled since
-  function automatic logic stale(input logic [TAGS-1:0] read_gen, input logic answer_only,
-                                 input logic gen, input logic [TAG_W-1:0] head_tag);
-    return !answer_only && (gen != read_gen[head_tag]);
+  // An answer taken under an older generation of its read was recalled since. The caller
+  // looks up the generation of the head tag, because the tag count is a parameter of the unit.
+  function automatic logic stale(input logic head_gen, input logic answer_only, input logic gen);
+    return !answer_only && (gen != head_gen);
   endfunction
 
 endpackage

@@ -1,7 +1,13 @@
 // Read state of the tag tracker, kept under the tag of each read's first piece, and its descriptors.
 module tnb_npt_reads
   import tnb_pkg::*;
-(
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter int TAGS  = tnb_pkg::TAGS,
+    parameter int TAG_W = tnb_pkg::TAG_W
+    // verilator lint_on VARHIDDEN
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_open,  // first piece issued
@@ -160,7 +166,7 @@ module tnb_npt_reads
   always_ff @(posedge i_clk) begin
     desc_pick_r <= first_set(desc_candidates);
     if (desc_pick_valid_r) begin
-      desc_r.head_tag <= desc_pick_r;
+      desc_r.head_tag <= tnb_pkg::TAG_W'(desc_pick_r);
       desc_r.kind     <= read_kind_r[desc_pick_r];
       desc_r.poisoned <= read_poisoned_r[desc_pick_r] && (read_kind_r[desc_pick_r] == ANSWER_DATA);
       desc_r.bypass   <= read_ro_r[desc_pick_r] || (read_kind_r[desc_pick_r] != ANSWER_DATA);
@@ -392,7 +398,7 @@ module tnb_npt_reads
         end
       end
       if (o_desc_valid) begin
-        pushed_r[o_desc.head_tag] <= 1'b1;
+        pushed_r[TAG_W'(o_desc.head_tag)] <= 1'b1;
       end
       if (i_open) begin
         pushed_r[i_open_tag] <= 1'b0;
@@ -415,7 +421,8 @@ module tnb_npt_reads
 
   a_one_descriptor_per_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid |-> !pushed_r[o_desc.head_tag] && read_state_r[o_desc.head_tag] == READ_QUEUED);
+      o_desc_valid |-> !pushed_r[TAG_W'(o_desc.head_tag)]
+      && read_state_r[TAG_W'(o_desc.head_tag)] == READ_QUEUED);
 
   // A release issued before a recall reaches a read that waits for its new descriptor, and is
   // ignored there

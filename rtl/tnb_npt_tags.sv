@@ -1,7 +1,15 @@
 // Proxy tags of one read direction: tag state, ready tag, completion checks and timeout.
 module tnb_npt_tags
   import tnb_pkg::*;
-(
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter  int TAGS       = tnb_pkg::TAGS,
+    parameter  int TAG_W      = tnb_pkg::TAG_W,
+    parameter  int SHORT_TAGS = tnb_pkg::SHORT_TAGS,
+    localparam int RELEASE_W  = (TAG_W > COST_W) ? TAG_W : COST_W
+    // verilator lint_on VARHIDDEN
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_state_t i_far_cfg,
@@ -30,7 +38,7 @@ module tnb_npt_tags
     output logic o_desc_valid,
     output cpl_desc_t o_desc,
     input logic i_release_valid,
-    input logic [TAG_W-1:0] i_release_tag,  // cost of an answer-only read
+    input logic [RELEASE_W-1:0] i_release_tag,  // cost of an answer-only read
     input logic i_release_drop,
     input logic i_release_ans,
     input logic i_answer_started,
@@ -206,7 +214,8 @@ module tnb_npt_tags
         && (cpl_dw0.length <= CPL_LENGTH_MAX);
     cpl_error = (cpl_dw0.fmt == FMT_3DW) && (cpl_dw0.kind == TYPE_CPL)
         && (cpl_dw1.status inside {CPL_UR, CPL_CA});
-    cpl_form_ok = !cpl_dw0.tag9 && !cpl_dw0.tag8 && !cpl_dw2.tag[7] && (cpl_data || cpl_error);
+    cpl_form_ok = !cpl_dw0.tag9 && !cpl_dw0.tag8 && (cpl_dw2.tag[7:TAG_W] == '0)
+        && (cpl_data || cpl_error);
     cpl_rid_ok = (cpl_dw2.requester_id == i_far_cfg.id);
 
     // A CplD delivers from its lower address to the end of its last DW or of the piece. One
@@ -376,14 +385,14 @@ module tnb_npt_tags
   end
 
   // RELEASE
-  logic             release_valid_r;
-  logic             release_drop_r;
-  logic             release_ans_r;
-  logic [TAG_W-1:0] release_tag_r;
-  logic [TAG_W-1:0] release_head_r;
-  logic             release_ok;
-  logic             release_last;
-  logic             release_pinned;
+  logic                 release_valid_r;
+  logic                 release_drop_r;
+  logic                 release_ans_r;
+  logic [RELEASE_W-1:0] release_tag_r;
+  logic [    TAG_W-1:0] release_head_r;
+  logic                 release_ok;
+  logic                 release_last;
+  logic                 release_pinned;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,7 +407,7 @@ module tnb_npt_tags
       release_drop_r <= i_release_drop;
       release_ans_r  <= i_release_ans;
       release_tag_r  <= i_release_tag;
-      release_head_r <= head_r[i_release_tag];
+      release_head_r <= head_r[TAG_W'(i_release_tag)];
     end
   end
 
@@ -447,7 +456,10 @@ module tnb_npt_tags
   logic [TAGS-1:0] synth_heads;
   logic [TAGS-1:0] live_after;
 
-  tnb_npt_reads u_reads (
+  tnb_npt_reads #(
+      .TAGS (TAGS),
+      .TAG_W(TAG_W)
+  ) u_reads (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_open              (i_issue_valid && i_issue.first),
@@ -615,7 +627,7 @@ module tnb_npt_tags
         end
       end
 
-      if ((release_ok && (release_tag_r == TAG_W'(t)) && (release_head_r != TAG_W'(t)))
+      if ((release_ok && (release_tag_r == RELEASE_W'(t)) && (release_head_r != TAG_W'(t)))
           || (release_last && (release_head_r == TAG_W'(t)))
           || (release_pinned && pin_nxt[t] && (head_nxt[t] == release_head_r))) begin
         pin_nxt[t] = 1'b0;
@@ -696,13 +708,16 @@ module tnb_npt_tags
   end
 
   // READY TAG
-  // Picked a cycle ahead from the free tags, above tag 31 only while the far side has Extended
-  // Tag on. The pick without the shown tag runs beside the plain one, so the issue only
+  // Picked a cycle ahead from the free tags, from SHORT_TAGS up only while the far side has
+  // Extended Tag on. The pick without the shown tag runs beside the plain one, so the issue only
   // selects between them at the end of the cycle.
   logic [ TAGS-1:0] ready_free;
   logic [ TAGS-1:0] ready_others;
   logic             ready_valid_r;
   logic [TAG_W-1:0] ready_tag_r;
+
+  // One bit wider, so that SHORT_TAGS may equal TAGS
+  localparam logic [TAG_W:0] SHORT_LIMIT = (TAG_W + 1)'(SHORT_TAGS);
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
@@ -726,7 +741,7 @@ module tnb_npt_tags
   end
 
   assign o_tag       = ready_tag_r;
-  assign o_tag_ready = ready_valid_r && (i_far_cfg.ext_tag || (ready_tag_r < TAG_W'(SHORT_TAGS)));
+  assign o_tag_ready = ready_valid_r && (i_far_cfg.ext_tag || ({1'b0, ready_tag_r} < SHORT_LIMIT));
 
   // UNUSED BITS
   // The queue levels and the read vectors are read only by the assertions
@@ -784,7 +799,7 @@ module tnb_npt_tags
 
   a_ready_short_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tag_ready && !i_far_cfg.ext_tag |-> o_tag < TAG_W'(SHORT_TAGS));
+      o_tag_ready && !i_far_cfg.ext_tag |-> {1'b0, o_tag} < SHORT_LIMIT);
 
   a_abandon_partly_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_abandon |-> $past(
@@ -819,7 +834,7 @@ module tnb_npt_tags
 
   a_release_held_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid && !i_release_ans |-> tag_state_r[i_release_tag] != TAG_IDLE);
+      i_release_valid && !i_release_ans |-> tag_state_r[TAG_W'(i_release_tag)] != TAG_IDLE);
 
   // Containment
   a_event_names_a_side :
@@ -827,7 +842,7 @@ module tnb_npt_tags
 
   a_no_free_on_release_of_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_ok |-> tag_state_r[release_tag_r] != TAG_IDLE);
+      release_ok |-> tag_state_r[TAG_W'(release_tag_r)] != TAG_IDLE);
 
   // A tag held for an answer stays held while its read is open, because the descriptor names it
   a_descriptor_tag_held :
@@ -842,7 +857,7 @@ module tnb_npt_tags
 
   a_release_without_data_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_pinned |-> release_tag_r == release_head_r);
+      release_pinned |-> release_tag_r == RELEASE_W'(release_head_r));
 
   a_marks_can_time_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (mark_r & ~timing_tags) == '0);

@@ -1,7 +1,15 @@
 // Posted, non-posted and completion queues of one direction under the ordering rules.
 module tnb_ord
   import tnb_pkg::*;
-(
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
+#(
+    parameter int P_HDR_DEPTH = tnb_pkg::P_HDR_DEPTH,
+    parameter int NP_DEPTH    = tnb_pkg::NP_DEPTH,
+    parameter int CPL_DEPTH   = tnb_pkg::CPL_DEPTH,  // one descriptor per tag of tnb_npt
+    parameter int ARRIVAL_W   = tnb_pkg::ARRIVAL_W   // low bits of the package-wide stamps
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_event,
@@ -53,6 +61,16 @@ module tnb_ord
   localparam int PUSHED_COUNT_W = $clog2(PUSHED_DEPTH + 1);
   localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
   localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int ROOM_W = $bits(o_p_hdr_free);
+
+  // The room toward rx keeps its package width, and the free numbers share the header count
+  if (HDR_COUNT_W > ROOM_W || UNRETIRED_MAX >= 2 ** HDR_COUNT_W) begin : g_bad_room
+    $error("tnb_ord: P_HDR_DEPTH and ARRIVAL_W do not fit the header room");
+  end
+
+  if (ARRIVAL_W > tnb_pkg::ARRIVAL_W) begin : g_bad_arrival
+    $error("tnb_ord: ARRIVAL_W is wider than the stamps of the descriptors");
+  end
 
   // HEADER FIFO
   p_desc_t                   hdr_head;
@@ -258,6 +276,11 @@ module tnb_ord
   // retired, whose number heads the pushed-number FIFO. The retire pointer steps over
   // one retired number per cycle and clears its flag, which is faster than numbers are
   // handed out because every write takes at least two RX beats.
+  //
+  // The egress retire is registered before it is used. It follows the TX handshake, and
+  // taken straight into the retire flags it put the TX ready and link inputs on the header
+  // room. Reads and completions then become eligible one cycle later, which is always safe.
+  logic                      p_retire_r;
   logic [     ARRIVAL_W-1:0] arrival_r;  // number of the next push or drop
   logic [     ARRIVAL_W-1:0] arrival_nxt;
   logic [     ARRIVAL_W-1:0] retire_ptr_r;  // oldest number not retired
@@ -279,7 +302,7 @@ module tnb_ord
       .i_rst_n(i_rst_n),
       .i_push (i_p_hdr_valid),
       .i_data (arrival_r),
-      .i_pop  (i_p_retire),
+      .i_pop  (p_retire_r),
       .o_valid(pushed_valid),
       .o_data (pushed_number),
       .o_full (pushed_full),
@@ -291,7 +314,7 @@ module tnb_ord
     arrival_nxt = arrival_r + ARRIVAL_W'(i_p_hdr_valid || i_p_drop);
 
     retired_nxt = retired_r;
-    if (i_p_retire) begin
+    if (p_retire_r) begin
       retired_nxt[pushed_number] = 1'b1;
     end
     if (i_p_drop) begin
@@ -307,10 +330,12 @@ module tnb_ord
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      p_retire_r   <= 1'b0;
       arrival_r    <= '0;
       retire_ptr_r <= '0;
       retired_r    <= '0;
     end else begin
+      p_retire_r   <= i_p_retire;
       arrival_r    <= arrival_nxt;
       retire_ptr_r <= retire_ptr_nxt;
       retired_r    <= retired_nxt;
@@ -319,8 +344,8 @@ module tnb_ord
 
   // HEADER ROOM
   // Free header entries are also limited by free arrival numbers, so that writes
-  // dropped behind a stalled write can never push the unretired span past 63.
-  logic [HDR_COUNT_W-1:0] number_free_r;  // 63 less the numbers the retire pointer has not passed
+  // dropped behind a stalled write can never push the unretired span past UNRETIRED_MAX.
+  logic [HDR_COUNT_W-1:0] number_free_r;  // UNRETIRED_MAX less the numbers not yet passed
   logic [HDR_COUNT_W-1:0] number_free_nxt;
   logic [HDR_COUNT_W-1:0] p_hdr_free_r;
   logic [HDR_COUNT_W-1:0] p_hdr_free_nxt;
@@ -357,9 +382,10 @@ module tnb_ord
   assign np_pop_any     = i_np_pop || i_ans_pop || np_drop_pop;
 
   tnb_ord_queue #(
-      .WIDTH($bits(np_desc_t)),
-      .DEPTH(NP_DEPTH),
-      .MARKS(1'b1)
+      .WIDTH    ($bits(np_desc_t)),
+      .DEPTH    (NP_DEPTH),
+      .MARKS    (1'b1),
+      .ARRIVAL_W(ARRIVAL_W)
   ) u_np_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -403,8 +429,9 @@ module tnb_ord
   logic                   cpl_answer_valid;
 
   tnb_ord_queue #(
-      .WIDTH($bits(cpl_desc_t)),
-      .DEPTH(CPL_DEPTH)
+      .WIDTH    ($bits(cpl_desc_t)),
+      .DEPTH    (CPL_DEPTH),
+      .ARRIVAL_W(ARRIVAL_W)
   ) u_cpl_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -427,7 +454,7 @@ module tnb_ord
 
   // OUTPUTS
   assign o_idle       = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0);
-  assign o_p_hdr_free = p_hdr_free_r;
+  assign o_p_hdr_free = ROOM_W'(p_hdr_free_r);
   assign o_pld_free   = pld_free_r;
   assign o_pld_valid  = prefetch_valid || ram_valid_r;
   assign o_pld_data   = prefetch_valid ? prefetch_data : ram_rdata;
@@ -550,7 +577,7 @@ module tnb_ord
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unretired <= ARRIVAL_W'(UNRETIRED_MAX));
 
   a_retire_has_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p_retire |-> pushed_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_retire_r |-> pushed_valid);
 
   a_pushed_write_unretired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -575,11 +602,11 @@ module tnb_ord
   // Queues
   a_np_stamp_in_low_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_np_valid |-> i_np_desc[ARRIVAL_W-1:0] == i_np_desc.stamp);
+    i_np_valid |-> i_np_desc[ARRIVAL_W-1:0] == ARRIVAL_W'(i_np_desc.stamp));
 
   a_cpl_stamp_in_low_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpld_valid |-> i_cpld_desc[ARRIVAL_W-1:0] == i_cpld_desc.stamp);
+    i_cpld_valid |-> i_cpld_desc[ARRIVAL_W-1:0] == ARRIVAL_W'(i_cpld_desc.stamp));
 
   a_np_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,12 +1,11 @@
 // Flop queue whose head is offered once its ordering stamp is passed, with containment marks.
-module tnb_ord_queue
-  import tnb_pkg::*;
-#(
-    parameter  int WIDTH   = 32,                // entry, with the stamp in its low ARRIVAL_W bits
-    parameter  int DEPTH   = 32,
-    parameter  bit MARKS   = 1'b0,              // drop and answer-only marks are kept
-    localparam int PTR_W   = $clog2(DEPTH),
-    localparam int COUNT_W = $clog2(DEPTH + 1)
+module tnb_ord_queue #(
+    parameter  int WIDTH     = 32,                  // entry, stamp in its low ARRIVAL_W bits
+    parameter  int DEPTH     = 32,
+    parameter  bit MARKS     = 1'b0,                // drop and answer-only marks are kept
+    parameter  int ARRIVAL_W = tnb_pkg::ARRIVAL_W,
+    localparam int PTR_W     = $clog2(DEPTH),
+    localparam int COUNT_W   = $clog2(DEPTH + 1)
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -27,7 +26,7 @@ module tnb_ord_queue
     output logic [  COUNT_W-1:0] o_count
 );
 
-  // A stamp is passed when the retire pointer is at or up to 63 numbers past it
+  // A stamp is passed when the retire pointer is at or less than half the ring past it
   function automatic logic stamp_passed(input logic [ARRIVAL_W-1:0] retire_ptr,
                                         input logic [ARRIVAL_W-1:0] stamp);
     logic [ARRIVAL_W-1:0] distance;
@@ -57,7 +56,7 @@ module tnb_ord_queue
   // ELIGIBLE FLAGS
   // Every slot is compared in every cycle. The retire pointer moves by at most one a
   // cycle, so a waiting entry sees the pointer reach its stamp and keeps the flag even
-  // after the pointer has run 64 or more numbers past it. Slots without an entry
+  // after the pointer has run half the ring or more past it. Slots without an entry
   // collect stale flags that the next push overwrites.
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin

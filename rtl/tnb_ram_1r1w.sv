@@ -16,25 +16,47 @@ module tnb_ram_1r1w #(
 `ifdef TNB_ASAP7_MACROS
 
   // MACRO TILES
+  // The flow keeps arrays of up to 4,096 bits in flops
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam bit IN_FLOPS = (DEPTH * WIDTH <= FLOP_BITS_MAX);
   localparam int TILE_W = 64;
   localparam int TILES = WIDTH / TILE_W;
 
-  if (DEPTH != 128 || WIDTH % TILE_W != 0) begin : g_bad_shape
+  if (!IN_FLOPS && ((DEPTH != 128) || (WIDTH % TILE_W != 0))) begin : g_bad_shape
     $error("tnb_ram_1r1w: no ASAP7 macro for this shape");
   end
 
-  for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
-    fakeregfile_128x64 u_macro (
-        .rclk     (i_clk),
-        .ren_in   (i_ren),
-        .raddr_in (i_raddr),
-        .rdata_out(o_rdata[tile*TILE_W+:TILE_W]),
-        .wclk     (i_clk),
-        .wen_in   (i_wen),
-        .waddr_in (i_waddr),
-        .wdata_in (i_wdata[tile*TILE_W+:TILE_W]),
-        .wmask_in ({TILE_W{1'b1}})
-    );
+  if (IN_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wen) begin
+        mem[i_waddr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_ren) begin
+        rdata_r <= mem[i_raddr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_macros
+    for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
+      fakeregfile_128x64 u_macro (
+          .rclk     (i_clk),
+          .ren_in   (i_ren),
+          .raddr_in (i_raddr),
+          .rdata_out(o_rdata[tile*TILE_W+:TILE_W]),
+          .wclk     (i_clk),
+          .wen_in   (i_wen),
+          .waddr_in (i_waddr),
+          .wdata_in (i_wdata[tile*TILE_W+:TILE_W]),
+          .wmask_in ({TILE_W{1'b1}})
+      );
+    end
   end
 
 `else

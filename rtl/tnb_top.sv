@@ -1,11 +1,21 @@
 // Two-port non-transparent bridge top level.
 module tnb_top
   import tnb_pkg::*;
+// The sizes take the names of the package values they default to
+// verilator lint_off VARHIDDEN
 #(
     parameter int          SEG_SHIFT_W0 = 20,
     parameter int          SEG_SHIFT_W1 = 36,
     parameter logic [15:0] VENDOR_ID    = 16'hFEDC,
-    parameter logic [15:0] DEVICE_ID    = 16'h0B01
+    parameter logic [15:0] DEVICE_ID    = 16'h0B01,
+    parameter int          P_HDR_DEPTH  = tnb_pkg::P_HDR_DEPTH,
+    parameter int          NP_DEPTH     = tnb_pkg::NP_DEPTH,
+    parameter int          CPL_DEPTH    = tnb_pkg::CPL_DEPTH,
+    parameter int          ARRIVAL_W    = tnb_pkg::ARRIVAL_W,
+    parameter int          TAGS         = tnb_pkg::TAGS,
+    parameter int          TAG_W        = tnb_pkg::TAG_W,
+    parameter int          SHORT_TAGS   = tnb_pkg::SHORT_TAGS
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -64,6 +74,17 @@ module tnb_top
     input  logic                 i_b_hot_reset,
     input  logic                 i_b_flr
 );
+
+  // SIZE RULES
+  // rx grants reads against the package NP queue depth, and the tag buses and descriptors
+  // between the units keep the package tag width.
+  if (CPL_DEPTH != TAGS || SHORT_TAGS > TAGS || TAGS > 2 ** TAG_W) begin : g_bad_tags
+    $error("tnb_top: CPL_DEPTH must equal TAGS, within TAG_W bits and at least SHORT_TAGS");
+  end
+
+  if (NP_DEPTH != tnb_pkg::NP_DEPTH || TAG_W > tnb_pkg::TAG_W) begin : g_bad_fixed
+    $error("tnb_top: NP_DEPTH must be the package value, and TAG_W at most the package value");
+  end
 
   // CONFIGURATION STATE
   cfg_state_t a_cfg_state;
@@ -130,11 +151,11 @@ module tnb_top
 
   // tag tracker AB: pieces on TX B, completions from RX B, answers on TX A
   logic ab_tag_ready;
-  logic [TAG_W-1:0] ab_tag;
+  logic [tnb_pkg::TAG_W-1:0] ab_tag;
   logic ab_issue_valid;
   npt_issue_t ab_issue;
   logic ab_np_started;
-  logic [TAG_W-1:0] ab_np_started_tag;
+  logic [tnb_pkg::TAG_W-1:0] ab_np_started_tag;
   logic ab_np_abandon;
   logic ab_unexp_valid;
   tlp_hdr_t ab_unexp_hdr;
@@ -184,11 +205,11 @@ module tnb_top
 
   // tag tracker BA: pieces on TX A, completions from RX A, answers on TX B
   logic ba_tag_ready;
-  logic [TAG_W-1:0] ba_tag;
+  logic [tnb_pkg::TAG_W-1:0] ba_tag;
   logic ba_issue_valid;
   npt_issue_t ba_issue;
   logic ba_np_started;
-  logic [TAG_W-1:0] ba_np_started_tag;
+  logic [tnb_pkg::TAG_W-1:0] ba_np_started_tag;
   logic ba_np_abandon;
   logic ba_unexp_valid;
   tlp_hdr_t ba_unexp_hdr;
@@ -227,7 +248,7 @@ module tnb_top
   // completions received on RX A
   logic a_rxcpl_valid;
   tlp_hdr_t a_rxcpl_hdr;
-  logic [ARRIVAL_W-1:0] a_rxcpl_stamp;
+  logic [tnb_pkg::ARRIVAL_W-1:0] a_rxcpl_stamp;
   logic a_rxcpl_beat_valid;
   logic [DATA_W-1:0] a_rxcpl_beat_data;
   logic a_rxcpl_beat_last;
@@ -252,7 +273,7 @@ module tnb_top
   // completions received on RX B
   logic b_rxcpl_valid;
   tlp_hdr_t b_rxcpl_hdr;
-  logic [ARRIVAL_W-1:0] b_rxcpl_stamp;
+  logic [tnb_pkg::ARRIVAL_W-1:0] b_rxcpl_stamp;
   logic b_rxcpl_beat_valid;
   logic [DATA_W-1:0] b_rxcpl_beat_data;
   logic b_rxcpl_beat_last;
@@ -566,7 +587,12 @@ module tnb_top
   );
 
   // ORDERING A TO B
-  tnb_ord u_ord_ab (
+  tnb_ord #(
+      .P_HDR_DEPTH(P_HDR_DEPTH),
+      .NP_DEPTH   (NP_DEPTH),
+      .CPL_DEPTH  (CPL_DEPTH),
+      .ARRIVAL_W  (ARRIVAL_W)
+  ) u_ord_ab (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_p_hdr_valid   (ab_p_hdr_valid),
@@ -607,7 +633,12 @@ module tnb_top
   );
 
   // ORDERING B TO A
-  tnb_ord u_ord_ba (
+  tnb_ord #(
+      .P_HDR_DEPTH(P_HDR_DEPTH),
+      .NP_DEPTH   (NP_DEPTH),
+      .CPL_DEPTH  (CPL_DEPTH),
+      .ARRIVAL_W  (ARRIVAL_W)
+  ) u_ord_ba (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_p_hdr_valid   (ba_p_hdr_valid),
@@ -648,7 +679,11 @@ module tnb_top
   );
 
   // TAG TRACKER A TO B
-  tnb_npt u_npt_ab (
+  tnb_npt #(
+      .TAGS      (TAGS),
+      .TAG_W     (TAG_W),
+      .SHORT_TAGS(SHORT_TAGS)
+  ) u_npt_ab (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_near_cfg          (a_cfg_state),
@@ -701,7 +736,11 @@ module tnb_top
   );
 
   // TAG TRACKER B TO A
-  tnb_npt u_npt_ba (
+  tnb_npt #(
+      .TAGS      (TAGS),
+      .TAG_W     (TAG_W),
+      .SHORT_TAGS(SHORT_TAGS)
+  ) u_npt_ba (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_near_cfg          (b_cfg_state),

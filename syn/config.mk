@@ -18,7 +18,7 @@ export ADDER_MAP_FILE =
 export TMPDIR = /tmp
 
 # MACROS
-TNB_MACROS = fakeram7_256x32 fakeram7_256x256 fakeregfile_128x64
+TNB_MACROS = fakeram7_256x32 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(TNB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TNB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -498,7 +498,7 @@ bind tnb_ord tnb_ord_props u_ord_props (
     .i_p_hdr_free    (o_p_hdr_free),
     .i_p_valid       (o_p_valid),
     .i_p_pop         (i_p_pop),
-    .i_p_retire      (i_p_retire),
+    .i_p_retire      (p_retire_r),
     .i_np_valid      (i_np_valid),
     .i_np_stamp      (i_np_desc.stamp),
     .i_np_shown      (o_np_valid),

@@ -24,6 +24,29 @@ module fakeram7_256x256 (
   assign rd_out = rd_r;
 endmodule
 
+module fakeram7_64x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  5:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+  reg [255:0] mem[0:63];
+  reg [255:0] rd_r;
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_r <= mem[addr_in];
+    end
+  end
+
+  assign rd_out = rd_r;
+endmodule
+
 module fakeram7_256x32 (
     input         clk,
     input         ce_in,

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.pcie.core.tlp import CplStatus
 
 from .npt_model import (
-    CFG_STATE, CPL_DEPTH, CPL_DESC, NPT_ISSUE, Read, completion, split_points,
+    CFG_STATE, CPL_DEPTH, CPL_DESC, NPT_ISSUE, Read, completion, split_points, unit_sizes,
 )
 from .npt_tracker import CheckFailure, Tracker
 
@@ -373,9 +373,11 @@ class CplQueue:
             eligible = cycle + 1 + env.rng.randint(*self.delay)
             self.entries.append([word, read, eligible])
             self.peak = max(self.peak, len(self.entries))
-            if len(self.entries) > CPL_DEPTH:
-                tracker.fail(f"{len(self.entries)} descriptors in the Cpl queue, which holds {CPL_DEPTH} "
-                             "(one per tag)")
+            # one descriptor per tag, so a unit built with fewer tags never fills the queue
+            depth = min(CPL_DEPTH, env.tags)
+            if len(self.entries) > depth:
+                tracker.fail(f"{len(self.entries)} descriptors in the Cpl queue, more than the {depth} tags of the "
+                             "unit")
 
 
 # EGRESS OF THE NEAR SIDE
@@ -486,6 +488,7 @@ class NptEnv:
     def __init__(self, dut, seed, watchdog, mrrs=2, near_mps=1, far_mps=1, ext_tag=True, timeout_us=7,
                  all_ones=False, near_id=NEAR_ID, far_id=FAR_ID):
         self.dut = dut
+        self.tags, self.short_tags = unit_sizes(dut)
         self.seed = seed
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.tb")
@@ -522,7 +525,8 @@ class NptEnv:
         self.drive_config()
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, units="ps").start())
         cocotb.start_soon(self.run())
-        self.log.info("npt environment seed %r, watchdog %d cycles", seed, watchdog)
+        self.log.info("npt environment seed %r, watchdog %d cycles, %d tags, %d with far Extended Tag off", seed,
+                      watchdog, self.tags, self.short_tags)
 
     def note(self, cycle, text):
         if self.trace is not None and self.trace[0] <= cycle <= self.trace[1]:

@@ -1,11 +1,14 @@
+import os
+import re
+
 from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpTc, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from .tlp_stream import TnbTlp, header_dwords
 
 CYCLES_PER_US = 575
-TAGS = 128
-SHORT_TAGS = 32
+FULL_TAGS = 128
+FULL_SHORT_TAGS = 32
 CPL_DEPTH = 128
 BEAT_BYTES = 64
 BEAT_DW = 16
@@ -13,6 +16,24 @@ BEAT_DW = 16
 # answer_e
 ANSWER_DATA, ANSWER_UR, ANSWER_CA, ANSWER_SYNTH = 0, 1, 2, 3
 ANSWER_NAMES = {ANSWER_DATA: "DATA", ANSWER_UR: "UR", ANSWER_CA: "CA", ANSWER_SYNTH: "SYNTH"}
+
+
+def built_sizes():
+    """TAGS and SHORT_TAGS that NPT_PARAMS gave the build, known before the design is loaded."""
+    values = dict(re.findall(r"-G(\w+)=(\d+)", os.environ.get("NPT_PARAMS", "")))
+    return int(values.get("TAGS", FULL_TAGS)), int(values.get("SHORT_TAGS", FULL_SHORT_TAGS))
+
+
+def unit_sizes(dut):
+    """TAGS and SHORT_TAGS of the tnb_npt under test, read from its parameters and checked against NPT_PARAMS."""
+    try:
+        sizes = int(dut.TAGS.value), int(dut.SHORT_TAGS.value)
+    except AttributeError as error:
+        raise AssertionError("the parameters TAGS and SHORT_TAGS of tnb_npt are not visible to the testbench") \
+            from error
+    if sizes != built_sizes():
+        raise AssertionError(f"the design has TAGS and SHORT_TAGS {sizes}, NPT_PARAMS gives {built_sizes()}")
+    return sizes
 
 
 def piece_bytes_max(code):

@@ -3,7 +3,7 @@ from collections import Counter, deque
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
 from .npt_model import (
-    ANSWER_CA, ANSWER_DATA, ANSWER_NAMES, ANSWER_SYNTH, ANSWER_UR, BEAT_DW, CPL_DESC, SHORT_TAGS, TAGS,
+    ANSWER_CA, ANSWER_DATA, ANSWER_NAMES, ANSWER_SYNTH, ANSWER_UR, BEAT_DW, CPL_DESC,
     answer_tlps, timeout_ceiling, timeout_floor, word_dwords,
 )
 from .tlp_stream import TnbTlp, header_dwords_to_bytes, tlp_diff
@@ -81,7 +81,7 @@ class Tracker:
         return f"{piece.label()} is an orphan whose last part has not arrived"
 
     def tag_limit(self):
-        return TAGS if self.env.ext_tag else SHORT_TAGS
+        return self.env.tags if self.env.ext_tag else self.env.short_tags
 
     def check_ready(self, tag, cycle):
         if tag >= self.tag_limit():
@@ -135,7 +135,7 @@ class Tracker:
         error_status = kind == TlpType.CPL.value and int(tlp.status) in (CplStatus.UR, CplStatus.CA)
         data_status = kind == TlpType.CPL_DATA.value and int(tlp.status) == CplStatus.SC
         good = (error_status or data_status) and int(tlp.requester_id) == env.far_id
-        piece = self.holders.get(tag) if tag < TAGS else None
+        piece = self.holders.get(tag) if tag < self.env.tags else None
         if piece is None:
             return UNEXPECTED, None
         read = piece.read

@@ -4,8 +4,7 @@ from cocotbext.pcie.core.utils import PcieId
 
 from tb.npt_env import FAR_COMPLETER_ID, NptEnv, Response, bit
 from tb.npt_model import (
-    ANSWER_DATA, ANSWER_SYNTH, ANSWER_UR, CYCLES_PER_US, SHORT_TAGS, TAGS, Part, completion,
-    timeout_ceiling,
+    ANSWER_DATA, ANSWER_SYNTH, ANSWER_UR, CYCLES_PER_US, FULL_TAGS, Part, built_sizes, completion, timeout_ceiling,
 )
 from tb.npt_tracker import CheckFailure, UNEXPECTED
 
@@ -14,6 +13,20 @@ FIRST_ENABLES = (0xF, 0xE, 0xC, 0x8)
 LAST_ENABLES = (0xF, 0x7, 0x3, 0x1)
 CONFIGS = [(mrrs, mps) for mrrs in (0, 1, 2) for mps in (0, 1)]  # far MRRS code, near MPS code
 PAGE = 0x7_3000_0000
+
+
+def too_few_tags(test, tags=1, short_tags=1, reason=""):
+    """Skip a test on a unit built with fewer tags than it needs, and print why.
+
+    Every piece of a read holds its tag until the read is answered, so a read of more pieces than the unit has tags
+    never finishes."""
+    built, built_short = built_sizes()
+    if built >= tags and built_short >= short_tags:
+        return False
+    need = f"{tags} tags" if built < tags else f"{short_tags} tags with far Extended Tag off"
+    print(f"skip {test}: the unit has {built} tags, {built_short} with far Extended Tag off, and the test needs "
+          f"{need}, because {reason}")
+    return True
 
 
 async def start(dut, seed, watchdog, **settings):
@@ -78,7 +91,7 @@ async def test_read_sizes_offsets_and_byte_enables(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_four_kilobyte_reads", tags=32, reason="a 4 KB read at far MRRS 128 is 32 pieces"))
 async def test_four_kilobyte_reads(dut):
     """4 KB reads at each far MRRS and near MPS, four at a time, with partial first and last DW."""
     env = await start(dut, "pages_tamarind", watchdog=400_000)
@@ -92,7 +105,8 @@ async def test_four_kilobyte_reads(dut):
 
 
 # INTERLEAVING
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_interleaved_completions_64_byte_splits", tags=32,
+                               reason="reads of up to 4 KB at far MRRS 128 are up to 32 pieces"))
 async def test_interleaved_completions_64_byte_splits(dut):
     """Random reads with far completions cut at every 64-byte boundary, in random order across tags."""
     env = await start(dut, "interleave_saffron", watchdog=1_200_000)
@@ -110,8 +124,8 @@ async def test_interleaved_completions_64_byte_splits(dut):
 async def fill_every_tag(env, count):
     env.far.policy = lambda piece: Response(hold=True)
     reads = [random_read(env, max_dw=512) for _ in range(3 * count)]
-    await env.wait_for(lambda: sum(1 for tag in range(TAGS) if env.tracker.holders.get(tag) is not None) >= count,
-                       20_000, f"{count} tags held")
+    await env.wait_for(lambda: sum(1 for tag in range(env.tags) if env.tracker.holders.get(tag) is not None)
+                       >= count, 20_000, f"{count} tags held")
     await env.cycles(64)
     held = {tag for tag, piece in env.tracker.holders.items() if piece is not None}
     if len(held) != count or max(held) >= count:
@@ -124,11 +138,12 @@ async def fill_every_tag(env, count):
     return reads
 
 
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_all_tags_busy_and_reused", tags=17,
+                               reason="reads of up to 2 KB at far MRRS 128 are up to 17 pieces"))
 async def test_all_tags_busy_and_reused(dut):
-    """128 pieces held at once, no tag ready while they are, then every tag reused."""
+    """A piece held on every tag (128 at the full size), no tag ready while they are, then every tag reused."""
     env = await start(dut, "tags_cobalt", watchdog=300_000, mrrs=0)
-    await fill_every_tag(env, TAGS)
+    await fill_every_tag(env, env.tags)
     env.far.policy = lambda piece: Response()
     for step in range(4):
         env.far.release(lambda piece: piece.tag % 4 == step)
@@ -137,11 +152,12 @@ async def test_all_tags_busy_and_reused(dut):
     await env.all_tags_usable()
 
 
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_far_extended_tag_off_uses_32_tags", short_tags=9,
+                               reason="reads of up to 2 KB at far MRRS 256 are up to 9 pieces"))
 async def test_far_extended_tag_off_uses_32_tags(dut):
-    """With far Extended Tag clear only tags 0 to 31 are used, and all 32 can be held at once."""
+    """With far Extended Tag clear only the tags below SHORT_TAGS (32 at the full size) are used, all held at once."""
     env = await start(dut, "short_tags_ember", watchdog=300_000, mrrs=1, ext_tag=False)
-    await fill_every_tag(env, SHORT_TAGS)
+    await fill_every_tag(env, env.short_tags)
     env.far.policy = lambda piece: Response()
     env.far.release()
     for _ in range(300):
@@ -151,7 +167,8 @@ async def test_far_extended_tag_off_uses_32_tags(dut):
 
 
 # POISON
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_poisoned_completion_sets_ep_on_every_answer", tags=17,
+                               reason="reads of up to 2 KB at far MRRS 128 are up to 17 pieces"))
 async def test_poisoned_completion_sets_ep_on_every_answer(dut):
     """A poisoned far completion on any part of any piece gives EP on every completion of the answer."""
     env = await start(dut, "poison_hemlock", watchdog=300_000, mrrs=0, near_mps=0)
@@ -178,7 +195,8 @@ async def test_poisoned_completion_sets_ep_on_every_answer(dut):
 
 
 # FAR ERRORS
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_far_ur_and_ca_on_one_piece", tags=32,
+                               reason="reads of up to 4 KB at far MRRS 128 are up to 32 pieces"))
 async def test_far_ur_and_ca_on_one_piece(dut):
     """UR or CA on the first, a middle or the last piece of a read: one answer, the rest dropped or abandoned."""
     env = await start(dut, "refusal_basalt", watchdog=600_000, mrrs=0, timeout_us=7)
@@ -241,6 +259,8 @@ def bad_completions(env, piece, idle_tag):
     variant("tag8 set", set_field("tag", piece.tag | 0x100))
     variant("tag9 set", set_field("tag", piece.tag | 0x200))
     variant("8-bit tag of 128 or more", set_field("tag", piece.tag | 0x80))
+    if env.tags < FULL_TAGS:
+        variant(f"tag of {env.tags} or more, past the tags of the unit", set_field("tag", piece.tag | env.tags))
     return parts
 
 
@@ -256,7 +276,7 @@ async def test_unexpected_completions_logged(dut):
                         rng.choice(FIRST_ENABLES), rng.choice(LAST_ENABLES))
         await wait_for_starts(env, read.pieces, 2000, "pieces started")
         used = {tag for tag, holder in env.tracker.holders.items() if holder is not None}
-        idle = max(set(range(TAGS)) - used)
+        idle = max(set(range(env.tags)) - used)
         target = read.pieces[0]
         strays = bad_completions(env, target, idle)
         for part in strays:
@@ -409,7 +429,7 @@ async def test_quarantine_ends_within_window(dut):
         env.configure(timeout_us=timeout_us)
         silent = env.read(PAGE, 1)
         env.far.policy = lambda piece: Response(kind="none" if piece.read is silent else "data", hold=True)
-        others = [env.read(PAGE + 4 * n, 1) for n in range(1, TAGS)]
+        others = [env.read(PAGE + 4 * n, 1) for n in range(1, env.tags)]
         await wait_for_starts(env, [read.pieces[0] for read in others + [silent]], 2000, "every tag held")
         waiting = env.read(PAGE + 0x800, 1)
         start_cycle = silent.pieces[0].start_cycle
@@ -455,7 +475,7 @@ async def test_far_ur_with_completions_blocked(dut):
     env.far.policy = lambda piece: Response(kind="ur", latency=(6, 30))
     # more reads than the 140 of the top-level test, so that tags freed too early would overflow the queue
     reads = [env.read(PAGE + 0x200 * (n % 8), 1 + env.rng.randrange(128)) for n in range(200)]
-    await env.wait_for(lambda: len(env.egress.issue_cycles) >= TAGS, 10_000, "128 pieces issued")
+    await env.wait_for(lambda: len(env.egress.issue_cycles) >= env.tags, 10_000, f"{env.tags} pieces issued")
     await env.cycles(1500)
     issued = len(env.egress.issue_cycles)
     env.log.info("with the near egress blocked: %d pieces issued, %d descriptors queued at most",
@@ -497,7 +517,7 @@ async def test_timeout_not_early_on_reused_tag(dut):
     base = [0]
 
     # calibration: every read silent, so the descriptor pushes show which tags share an advance
-    reads, extra = await wheel_round(env, None, None, base, TAGS, 0)
+    reads, extra = await wheel_round(env, None, None, base, env.tags, 0)
     await env.drain(limit=10_000)
     pushes = sorted((read.desc_cycle - base[0], read.serial - reads[0].serial) for read in reads)
     bursts = [[pushes[0]]]
@@ -517,7 +537,7 @@ async def test_timeout_not_early_on_reused_tag(dut):
     for position in (1, min(len(burst) - 1, 40)):
         push, victim = burst[position]
         for offset in range(-5, 4):
-            reads, extra = await wheel_round(env, victim, push + offset, base, TAGS, 6)
+            reads, extra = await wheel_round(env, victim, push + offset, base, env.tags, 6)
             env.tracker.allow_racy = True
             await env.drain(limit=4 * timeout_ceiling(1) + 4000)
             target = reads[victim]
@@ -566,7 +586,8 @@ async def test_far_ur_while_next_piece_issues(dut):
         await env.all_tags_usable()
 
 
-@cocotb.test()
+@cocotb.test(skip=too_few_tags("test_emission_bank_conflict", tags=9,
+                               reason="reads of up to 1 KB at far MRRS 128 are up to 9 pieces"))
 async def test_emission_bank_conflict(dut):
     """The last part of a read lands in the buffer line its emission reads first, with the emission ready at once."""
     env = await start(dut, "banks_alder", watchdog=600_000, mrrs=0, timeout_us=7)
@@ -600,8 +621,8 @@ async def test_read_tags_back_to_back(dut):
     env.backpressure(issue=1.0, cpl_gap=0.0, near_pop=1.0, near_tx=1.0, queue_delay=(0, 0))
     env.egress.started_delay = (1, 1)
     env.far.policy = lambda piece: Response(hold=True)
-    held = [env.read(PAGE + 4 * n, 1) for n in range(TAGS - 2)]
-    await wait_for_starts(env, [read.pieces[0] for read in held], 2000, "126 tags held")
+    held = [env.read(PAGE + 4 * n, 1) for n in range(env.tags - 2)]
+    await wait_for_starts(env, [read.pieces[0] for read in held], 2000, f"{env.tags - 2} tags held")
     env.far.policy = lambda piece: Response(latency=(1, 3), spacing=(0, 0))
 
     # each round offers four reads at once once both tags have been free for a while, so the first two can go
@@ -642,8 +663,9 @@ async def test_read_throughput_512_bytes(dut):
         parts = 512 // rcb
         input_cycles = 512 // 64 + parts  # every beat, and one idle cycle after each part
         results.append((rcb, cycles, input_cycles))
+        size = "" if env.tags == FULL_TAGS else f", unit built with {env.tags} tags"
         report(env, f"512-byte reads with {rcb}-byte far completions: {cycles:.2f} cycles per read answered "
-                    f"(completion input needs {input_cycles} cycles per read, near MPS 256)")
+                    f"(completion input needs {input_cycles} cycles per read, near MPS 256{size})")
     env.finish()
 
 
