@@ -8,4 +8,5 @@ dv/formal/tnb_egr_credit_props.sv
 dv/formal/tnb_egr_tx_props.sv
 dv/formal/tnb_rx_beats_props.sv
 dv/formal/tnb_rx_props.sv
+dv/formal/tnb_rx_stamp_props.sv
 dv/formal/tnb_egr_need_props.sv
