@@ -732,7 +732,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress, no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
      - held until completion or timeout
 
-An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. On each TX at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because a header can wait in the egress's output register behind the TLP on the port (none on a failed side's TX after a link down or hot reset). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
+An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. A TLP has begun once its header is presented on the port (``tvalid`` high), whether or not ``tready`` has taken it. A TLP that has begun is always finished. Behind it, on each TX, at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because one header can wait in the TX register slice behind the TLP on the port and the egress has already chosen the next (none on a failed side's TX after a link down or hot reset, where the TLP on the port is cut too). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
 
 On every event:
 

@@ -41,6 +41,8 @@ Running
      - the tests, then the line, branch and cover point figures (see Coverage)
    * - ``make summary``
      - the summary of what has run so far
+   * - ``make test MODULE=test_read_timeout TESTCASE=test_timeout_window_50000_us_both_modes FREE_CLOCK=1 SIM_COVERAGE=0 TEST_TIMEOUT=43200``
+     - the completion timeout at 50 ms, on the build whose wrapper clocks the bridge through idle waits (outside CI, see Long completion timeouts)
 
 A test listed in ``dv/known_issues.txt`` is reported as a known failure and does not fail the run. The measured figures are printed by ``test_perf`` as lines starting with ``RESULT`` in ``build/results/test_perf.log``.
 
@@ -248,7 +250,9 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
    * - ``test_timeout_window_1_7_and_10_us_both_modes``
      - a dropped piece at T = 1, 7 and 10 us in Completer Abort and all-ones mode: the answer comes no earlier than T after the piece's header left TX Y and within the specification's bound, and a completion just under T is delivered as data
    * - ``test_timeout_window_50000_us_both_modes``
-     - the same at T = 50,000 us (marked skip in ``make test``, runs only when named, no recorded result yet)
+     - the same at T = 50,000 us, with side A in Completer Abort mode and side B in all-ones mode waiting at once. It is marked skip in ``make test`` and runs only when named, on the ``FREE_CLOCK=1`` build (see Long completion timeouts)
+   * - ``test_timeout_window_5000_us_both_modes``, ``test_timeout_window_10_us_both_modes_at_once``
+     - the sequence of the 50,000 us test at 5,000 and 10 us, also marked skip. The 10 us test runs on both builds
    * - ``test_completion_in_quarantine_dropped_and_logged``
      - a completion for a timed-out piece during its quarantine is dropped, logged with cause 9 and counted
    * - ``test_multi_piece_timeout_one_answer_late_data_dropped``
@@ -265,6 +269,71 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
      - the same reads from both hosts at once, checked against the target in each direction
    * - ``test_read_throughput_far_mrrs_256``, ``test_read_throughput_64_byte_far_completions``
      - the same with far MRRS 256 and with 64-byte far completions, measured and printed only
+
+Long completion timeouts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At T = 50,000 us a dropped piece is answered between 28,750,000 and 32,343,750 cycles after it leaves, and for nearly all of that time no TLP moves. The cycle loop of ``Env`` then has nothing to do, but cocotb's ``Clock`` is a Python coroutine that still wakes twice a cycle. The long tests of ``test_read_timeout.py`` therefore run on a build of their own, made with ``FREE_CLOCK=1`` and used by no other test. Its top is ``dv/tb/tnb_top_free_clock_tb.sv``, which has the ports of ``tnb_top`` and two more:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - port
+     - function
+   * - ``i_free_clock``
+     - while low, the bridge runs on ``i_clk`` from cocotb as in every other build. While high, it runs on a clock generated in the wrapper (``--timing``), whose edges fall on the same multiples of 1,740 ps
+   * - ``o_cycles``
+     - rising edges of the bridge's clock from either source, read as differences because the count starts from a random value
+
+The tests start the environment on a multiple of the period, so that both clocks agree, and spend every idle stretch of more than 1,000 cycles in ``fast_forward``:
+
+- It starts at a rising edge, and only if both streams are idle, no credit return or far completion is due before its target cycle, and no TX valid or NP grant is high.
+- It stops the cycle loop, both TX sinks and cocotb's clock, and a quarter period after the edge, with both clocks high, sets ``i_free_clock``. No Python runs from then until it wakes.
+- It wakes at the target cycle (200 cycles before the next far completion or the end of the window) or when a TX valid or an NP grant rises, and adds the periods that passed to the cycle count.
+- Three quarters of a period after the last edge, with both clocks low, it clears ``i_free_clock`` and restarts the loops, and cocotb's clock at the next edge time. The restarted loop samples the valid that woke it at that edge, as it would have without the fast forward.
+- The edges counted by ``o_cycles`` over the stretch must equal the cycles added, or the test fails.
+
+The build has no public signals other than the wrapper's ports, its model is compiled with -O2, and the command turns line coverage off (``SIM_COVERAGE=0``). None of these changes a cycle, and the assertions and bound property modules are in it as in every build.
+
+``test_timeout_window_10_us_both_modes_at_once`` runs the sequence of the 50,000 us test at T = 10 us. The normal build runs it cycle by cycle, so the two builds must give the same cycles. On commit 86bc774 they did (``make test MODULE=test_read_timeout TESTCASE=test_timeout_window_10_us_both_modes_at_once``, once with ``FREE_CLOCK=1 SIM_COVERAGE=0``). The wrapper build spent 5,997 of the 6,323 cycles of the wait with the bridge clocked alone, in one stretch ended by its target cycle and one ended by the TX valid of an answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - cycle of
+     - normal build
+     - ``FREE_CLOCK=1``
+   * - both pieces on TX
+     - 426
+     - 426
+   * - both completions just under T taken on RX
+     - 6,130
+     - 6,130
+   * - Completer Abort answer offered on TX A
+     - 6,783
+     - 6,783
+   * - all-ones answer offered on TX B
+     - 6,785
+     - 6,785
+
+The long runs below were made on commit 86bc774 with ``make test MODULE=test_read_timeout TESTCASE=<test> FREE_CLOCK=1 SIM_COVERAGE=0 TEST_TIMEOUT=43200``, outside CI, on the shared machine with other jobs running, the two tests at the same time. Both sides time a piece from cycle 426, and the window is given in cycles after the piece, answer delay included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - test
+     - result
+     - cycles (clocked alone)
+     - wall clock
+   * - ``test_timeout_window_5000_us_both_modes``
+     - passed. Window (2,875,000, 3,234,375 + 32]. Answers 3,234,267 cycles (Completer Abort, TX A) and 3,234,269 cycles (all-ones, TX B) after their pieces. Both completions just under T were taken on RX 46 cycles before T and delivered as data.
+     - 3,234,755 (3,233,903)
+     - 28 min
+
+The 50,000 us test has no result yet. Its first run, started with the 5,000 us test, had not finished after 37 minutes when this was written. With the bridge clocked alone a cycle took 0.52 ms here. About half of that is spent in the bound property module of ``tnb_npt_tags`` (``tnb_npt_tags_props``), because Verilator rebuilds the 256-bit stream of ``read_state_r`` for each of the 128 tags in its unpacking loop every cycle. At this rate the 50,000 us test takes about 4.7 hours.
 
 Grant budget (``test_read_budget.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -488,18 +557,34 @@ The two containment tests of ``test_msg.py`` drive ``i_link_up`` and tell the me
 Containment (``test_cont.py``, ``test_cont_events.py``, ``test_cont_regs.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
+The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. The non-posted TLPs it had queued on grants from before the reset are never sent, and their host is told that no completion will come. One already presented on RX and not yet taken is withdrawn too, because the bridge may have forgotten its grant by the next edge. A count of more than 32 unused grants fails the test. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
 
 The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). Containment comes before the window checks, so while contained a window request is dropped or answered even if its segment is invalid, its Requester ID misses or the far side's Bus Master Enable is clear. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
 
-The timing of an event against TLPs in flight is not fixed at the ports. The scoreboard takes the edge two cycles after the one that samples the input as the event's boundary, and a TLP whose header is taken by then has started. On each TX the first TLP to start after the boundary may still be one from before the event, because the egress may have chosen it already, and every later one must follow the rules below. A TX cut by a link down or hot reset of its own side gets no such TLP, and after an egress stall the beat on the stalled port decides how many there are (see the stall tests below). At an event the scoreboard turns what it still expects into what may happen:
+Requests taken behind an Initiate FLR write are decided when they take their place on the stream, like any other TLP, from the state before the reset. At the event the model holds their completions through the reset:
+
+- a configuration request is completed exactly once, after the reset has ended, with the Completer ID from before it. A configuration read may return the register as it was before the reset or as the reset left it;
+- a BAR0 read or a refused request is completed the same way or not at all, because the model cannot see whether it had left the receive pipeline when the reset began;
+- a BAR0 write of segment base bits, which the reset keeps, leaves the half it wrote at either value until a BAR0 read shows which. A write of ``CONT_CAUSE`` or ``CONT_DROPPED`` leaves the record or the count open until software clears it again;
+- window requests are dropped as for any failed side.
+
+A completion of such a request before the reset has ended is an error. The last request behind the write can be taken in the cycle after the Initiate FLR completion starts, so the model settles the queue after that cycle. A posted TLP that RX had not taken by then is taken after the reset, and the model decides it again from the reset state, ahead of any TLP queued after it. A non-posted TLP not taken by then was withdrawn by the controller and owes nothing.
+
+The timing of an event against TLPs in flight is not fixed at the ports. The scoreboard takes as the event's boundary the edge two cycles after the one that samples the input, or one cycle after the edge at which the completion of the Initiate FLR write is taken or the egress stall arises, and a TLP whose header is taken by then has started. A TLP whose header was presented on the port by the boundary (``tvalid`` high, taken or not) has begun, and it is accepted whenever ``tready`` takes it. The controller model records the edge at which each header was first presented. Behind that TLP, the first TLPs to start after the boundary may still be ones from before the event, because the egress may have chosen them already. The controller model reports ``tready`` at every edge, and behind the TLP on the port the scoreboard allows:
+
+- one such TLP on a TX whose ``tready`` was high at the boundary edge and the edge before it;
+- two on a TX whose ``tready`` was low at either of those edges, because a second chosen header can then wait in the TX register slice;
+- none on a TX cut by a link down or hot reset of its own side, where the TLP on the port is not accepted either;
+- on the TX of a side that stalled, the number that the beat on its port allows, which here counts the TLP on the port too (see the stall tests below).
+
+These are counted over every kind of TLP on that TX, so a TLP from before the event must be among the first ones to start. On codes 3 and 4 the failed side's TX gets the same allowance as the live side's. At an event the scoreboard turns what it still expects into what may happen:
 
 - a write from before the event may arrive only if its first part has started, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
 - a read of the live side gets its real answer only if the first completion has started, and otherwise exactly one synthesized answer. A real answer in its place is reported as real data after the event. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
 - local completions, error messages and MSI-X writes toward the failed side may not start later, and no beat is taken on a TX whose link is down;
 - ``CONT_DROPPED`` is checked against the writes that went missing since it was last read or cleared: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event (possibly still in its receive pipeline, where the function reset discards them uncounted), may be counted.
 
-The egress stall event has no input at the ports. It comes between ``STALL_TIMEOUT`` and ``STALL_TIMEOUT`` plus 1 us after the last header on the stalled TX, so the stall test keeps the live host quiet over that window, applies the event to the model at its start and takes its end as the boundary.
+The egress stall event has no input at the ports. It comes between ``STALL_TIMEOUT`` and ``STALL_TIMEOUT`` plus 1 us after the last header on the stalled TX, so the stall test keeps the live host quiet over that window, applies the event to the model at its start and takes the edge after its end as the boundary.
 
 .. list-table::
    :header-rows: 1
@@ -577,6 +662,38 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
    * - ``test_stall_condition_rearmed_by_link_down``
      - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. At that event TX B must present the first completion, a single beat, so when the partner resumes exactly the completions of the first two configuration writes leave TX B and the third is dropped.
 
+TX held low across an event (``test_cont_held_tx.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The partner of side Y holds ``tready`` low before host X sends 64-byte reads through window 1 toward Y, so each read leaves TX Y as one piece of one beat. Forty cycles after the last read is taken on RX X, TX Y must present the first read's piece with its header not taken. In the rounds with a long TLP on the port, host X first sends a 256-byte write, and ``tready`` falls once two or three of its five beats are taken, so its second or third payload beat waits on the port with the pieces behind it. Side X then fails, ``tready`` stays low for 24 cycles past the boundary, and TX Y then takes beats under 30 % random backpressure. The other streams keep their RX gaps and TX backpressure. Every round checks:
+
+- nothing starts on TX Y while ``tready`` is low, and the TLP on the port is the first to finish;
+- at most two pieces from before the event start behind it, in read order, and no other piece of these reads leaves, then or after re-arm. The scoreboard reports a third one too;
+- no read of the failed host is answered, ``CONT_CAUSE`` read from the live side, ``CONT_DROPPED`` against the writes lost, re-arm, and traffic after it against the model.
+
+Each test holds TX B across an event of side A, then TX A across one of side B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_held_tx_link_down_two_chosen_behind_one_beat``
+     - six reads, so two pieces can be chosen behind the one on the port while three more wait, and the other side's link drops
+   * - ``test_held_tx_hot_reset_two_chosen_behind_one_beat``
+     - the same with a hot reset of the other side
+   * - ``test_held_tx_flr_two_chosen_behind_one_beat``
+     - the same with an FLR of the other side, where the far completer answers the pieces that leave and the bridge drops those answers
+   * - ``test_held_tx_middle_beat_each_event``
+     - six reads behind the 256-byte write, with its second and then its third payload beat on the port, across a link down, a hot reset and an FLR of the other side, each TX held in turn
+   * - ``test_held_tx_one_chosen_behind_one_beat_each_event``
+     - two reads, so one piece is chosen behind the one on the port, with a link down, a hot reset and an FLR of the other side, each TX held in turn
+   * - ``test_scoreboard_rejects_follower_beyond_allowance``
+     - one-DW writes fed to a scoreboard of its own, with no TLP from the design, started one per cycle after the boundary, the first of them presented by the boundary where a case says so. Behind it the scoreboard must accept two and report every later one on a TX with ``tready`` low at the boundary edge or the one before it (live side on a link down or hot reset, failed side on an FLR or an Initiate FLR), and accept one where ``tready`` was low only earlier or never. It must accept only one write as the TLP on the port when every write claims to have been presented by the boundary, report all of them on a TX cut by its own link down or hot reset, and on a stalled TX accept exactly the number given for a one-beat TLP, a header, a middle and a last beat on the port
+
+In every round with six reads and a one-beat piece on the port, reads 0, 1 and 2 start after the boundary, which is the piece on the port and two behind it, and reads 3 to 5 never leave. With two reads both pieces leave. With the write's second payload beat on the port no piece leaves behind it, and with its third (the second-to-last beat) one piece does, in all twelve rounds.
+
 Containment races (``test_cont_races.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -610,7 +727,7 @@ These tests place an event or a register write at a chosen cycle against a TLP o
 Containment corners (``test_cont_corners.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests reach places the other containment tests do not: local completions and Initiate FLR writes queued together on one TX, byte enables on the BAR registers, and far completions or timed-out tags meeting an event. Where the model has no rule the test checks the specification directly. We added two rules to the model: a link down or hot reset drops a covered Initiate FLR completion still waiting, and it frees every tag toward that side at once, quarantined and orphaned ones too.
+These tests reach places the other containment tests do not: local completions and Initiate FLR writes queued together on one TX, byte enables on the BAR registers, and far completions or timed-out tags meeting an event. Where the model has no rule the test checks the specification directly. We added three rules to the model: a later event of the side drops a completion held through an Initiate FLR reset, a link down or hot reset frees every tag toward that side at once, quarantined and orphaned ones too, and requests behind an Initiate FLR write are handled as described under Containment.
 
 .. list-table::
    :header-rows: 1
@@ -623,11 +740,11 @@ These tests reach places the other containment tests do not: local completions a
    * - ``test_covered_initiate_flr_writes``
      - three Initiate FLR writes behind a held TX B: one reset, the two covered completions after it ends with the Completer ID from before it. A link down during the reset, and a hot reset after it with TX B held, each drop the covered completion
    * - ``test_second_initiate_flr_around_first_completion``
-     - a second Initiate FLR write taken on RX B from four cycles before to three after the first completion starts: covered up to the cycle after that start (one reset, completion after it), otherwise taken only after the reset ends and followed by a reset of its own
+     - a second Initiate FLR write taken on RX B from four cycles before to three after the first completion starts: covered up to the cycle after that start (one reset, completion after it). Queued on an older grant and not taken by then, it is withdrawn by the controller. Sent later, it is taken only after the reset ends and followed by a reset of its own
    * - ``test_config_read_around_initiate_flr_completion``
-     - a configuration read of the Command register presented on RX B from ten cycles before to 32 after TX B is released with an Initiate FLR completion waiting. Taken behind the Initiate FLR write it is answered exactly once, after the reset has ended, with the Completer ID from before the reset and the value from before it or as the reset left it. Taken after the reset it is answered with the ID and value the reset left. The read bypasses the model, and the test builds both answers from the model's side state. The sweep must reach both sides of the reset
+     - a configuration read of the Command register presented on RX B from ten cycles before to 32 after TX B is released with an Initiate FLR completion waiting, each answer judged by the model. The rounds fall behind the Initiate FLR write (both values seen), withdrawn by the controller, and after the reset, and the sweep must reach both sides of the reset
    * - ``test_bar0_write_around_initiate_flr_completion``
-     - a BAR0 write of the high base DW of an unused segment, which a function reset keeps, over the same window. Taken behind the Initiate FLR write it is applied or not, with nothing logged. Taken after the reset, down to the first cycle after it, it is refused with cause 4. The entry, ``ERR_CAUSE`` and Device Status are read after re-enumeration, and the sweep must reach both sides
+     - a BAR0 write of the high base DW of an unused segment, which a function reset keeps, over the same window. The entry, ``ERR_CAUSE`` and Device Status are read after re-enumeration and checked against the model, and the sweep must reach both sides
    * - ``test_bar_writes_with_partial_byte_enables``
      - configuration writes to offsets 0x10 to 0x24 on both sides with fifteen byte enable patterns (each lane alone, mixed, none), read back against the model. Every BAR is then moved with partial writes and used for BAR0 reads and window traffic
    * - ``test_far_error_completion_at_requester_event``
@@ -641,6 +758,30 @@ These tests reach places the other containment tests do not: local completions a
    * - ``test_local_completion_at_own_flr``
      - the same with FLR of B. It is skipped in the full run because one offset stops the simulation (see ``dv/known_issues.txt``), and runs with ``TESTCASE``
 
+Requests queued across an Initiate FLR (``test_cont_flr_queue.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A host queues configuration reads, BAR0 reads and window reads around its own Initiate FLR write, with random backpressure on both streams. In each round a few requests go ahead of the write and the rest behind it, one a cycle, and TX of the side is held for up to 120 cycles after the write is taken so that the queue builds up behind it. Unless a test says otherwise, requests keep coming until a few cycles after the Initiate FLR completion has started, so that some are queued on grants from before the reset and some wait for the grants after it. Every side fails in turn.
+
+The scoreboard judges every answer against the model. The test also checks that each request got one answer at most, that a request the controller withdrew got none, and that neither controller ever held more than 32 unused grants. It prints where each request fell (ahead of the write, behind it, withdrawn, or after the reset) and requires the places behind, withdrawn and after to be reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_flr_queue_local_requests``
+     - configuration and BAR0 reads only: four short rounds per side (write at the head, in the middle and at the tail, TX held 0 to 60 cycles), then forty reads behind the write on each side with TX held 20 or 120 cycles, past the 32 grants
+   * - ``test_flr_queue_with_live_traffic``
+     - the short rounds with window reads among the requests, while the other host sends window writes and reads toward the side that resets. Known issue, see ``dv/known_issues.txt``
+   * - ``test_flr_queue_with_window_reads``
+     - the short rounds with window reads among the requests
+   * - ``test_flr_queue_past_the_grants``
+     - forty reads of all three kinds behind the write on each side
+   * - ``test_flr_queue_fixed_queues``
+     - the short rounds of all three kinds with nothing sent after the planned requests. The RTL assertion ``a_started_popped`` stops the simulation in this test (known issue), so it is marked skip in ``make test`` and runs when named with ``TESTCASE``
+
 Design review findings
 ----------------------
 
@@ -653,7 +794,7 @@ The findings are listed in the design review. Parts of a finding that belong to 
    * - #
      - covered by
    * - 1
-     - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes`` (skipped, no recorded result), and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
+     - ``test_timeout_window_1_7_and_10_us_both_modes``, ``test_timeout_window_50000_us_both_modes`` (outside CI, see Long completion timeouts), and in the unit testbench ``test_completion_timeout_1us``, ``_7us``, ``_10us`` and ``test_quarantine_ends_within_window``
    * - 2
      - the arrival side: ``test_invalid_segment_then_read``. The flush: ``test_link_down_with_unstarted_writes_ahead_of_completion``.
    * - 3
@@ -692,15 +833,17 @@ The findings are listed in the design review. Parts of a finding that belong to 
 Formal
 ------
 
-Ten units carry properties in ``dv/formal``, one of them (``tnb_egr``, through ``tnb_egr_need_props.sv``) in simulation only. Each property module is bound to its unit, so the RTL is unchanged, and holds every property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. ``dv/formal/props.f`` adds the concurrent forms to the simulation build, where they run in every test. ``make formal`` runs each ``dv/formal/*.sby`` into ``build/formal``, prints one line per proof and writes ``build/status/formal``. A proof passes only when SymbiYosys reports PASS, so an error, a missing tool, a time-out or an undecided induction fails the target.
+Ten units carry properties in ``dv/formal``, one of them (``tnb_egr``, through ``tnb_egr_need_props.sv``) in simulation only. Each property module is bound to its unit, so the RTL is unchanged, and holds every property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. ``dv/formal/props.f`` adds the concurrent forms to the simulation build, where they run in every test. ``make formal`` runs each ``dv/formal/*.sby`` into ``build/formal``, up to three files at a time (``FORMAL_JOBS``), prints one line per proof and writes ``build/status/formal``. A proof passes only when SymbiYosys reports PASS, so an error, a missing tool, a time-out or an undecided induction fails the target.
 
 Every proof starts in reset. The input constraints are the interface rules of the unit and are written next to the assumptions: pushes within the depth, pops of a present head, a retire pointer that moves by at most one number a cycle, and a tag issued only while one is ready. In simulation the same rules are assertions. The tracked write and entries are chosen by the prover, and in simulation the next one is tracked whenever the tracker is free.
 
-The egress and receive properties are phrased at the ports of the submodule that owns them, and the receive proofs run on the whole ``tnb_rx`` with the properties bound into it and into ``tnb_rx_beats``. Their input rules are:
+The egress, receive and tag tracker properties are phrased at the ports of the submodule that owns them, and the receive proofs run on the whole ``tnb_rx`` with the properties bound into it and into ``tnb_rx_beats``. Their input rules are:
 
 - ``tnb_egr_credit``: one grant at a time, only to a source shown ok, with its head advanced, and none in the cycle after a grant with payload. The far side never advertises more than half the counter range beyond the consumed count, a limit never falls back, and the infinite flags keep their value out of reset. A source's head is the one it named a cycle earlier (``need_dw`` if kept, ``need_dw_granted`` if advanced).
 - ``tnb_egr_tx``: one grant at a time, only while ``o_decide`` is high and never in a cycle of a cut or a discard. A staged TLP has the beats its Length asks for (1 to 64 DWs from a FIFO, at most 2 DWs inline). The port is cut (``i_link_cut``) only by a link reset or a link failure, and a failure by the side's own stall discards the chosen TLP (``i_link_failed``) without a cut, once until a header is taken or the link resets. Each payload FIFO is valid while a granted TLP owes it beats. The proof also assumes that the TLPs queued at once differ in DW2 bits 3:0, so that a header on the port names one of them.
-- ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free.
+- ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free. The stamp proof of ``tnb_rx`` needs none of these rules.
+- ``tnb_npt_tags``: the egress issues a piece only while a tag is ready, a first piece only outside a read being issued and a later piece only inside one, and starts the timer only of a held tag not yet timed. An event names a failed side. The buffer reports parts in the order they were accepted, the emission releases held tags only, takes a descriptor only once it was given and while its read is queued, and chooses a first completion only for an answer it took and not recalled, while the read is still queued. rx never aborts a part in the cycle of a header or a beat.
+- The completion stamp check connects ``tnb_rx``, ``tnb_npt_tags`` and ``tnb_npt_buf`` as ``tnb_top`` does (``tnb_stamp_formal.sv``) and keeps the rules of both units. The issue, the emission and the events are free within those rules.
 
 In simulation the credit rules are checked from the third cycle without a grant after the limits last broke the limit rules, because tests set a limit below one already advertised and change the infinite flags, and the gate keeps a margin from the old limit through a run of header grants. The TX signature in simulation is Fmt, Type, Length and header DWs 2 and 3, and the payload is followed by its low byte. Two TLPs with the same signature queued across a cut would make the order check ambiguous there.
 
@@ -717,62 +860,77 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - ``tnb_fifo``, depth 4 and depth 3, width 8
      - prove, ``abc pdr``
      - passed
-     - 3 s (both sizes side by side)
+     - 4 s (both sizes side by side)
    * - a tracked entry is offered only after the retire pointer has stepped to its stamp (bypass or an event excepted), leaves in push order, and is offered once its stamp is passed
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
      - passed
-     - 1 s (both side by side)
+     - 2 s (both side by side)
    * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
      - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 42 s (both side by side)
+     - 233 s (both side by side)
+   * - every read and every completion part leaves rx with a stamp equal to the count of writes rx has pushed or dropped before it, which is the numbering of ``tnb_ord``
+     - ``tnb_rx``
+     - prove, ``abc pdr``
+     - passed
+     - 13 s
+   * - a completion descriptor without the bypass bit leaves the tag tracker with a stamp at most four numbers behind that count or one ahead of it, the window the ``tnb_ord`` proof assumes
+     - ``tnb_rx``, ``tnb_npt_tags`` (4 tags) and ``tnb_npt_buf`` (4 tags) connected as in ``tnb_top``
+     - bmc, depth 18
+     - passed
+     - 30 s
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 20 s
+     - 96 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 67 s
-   * - the same, given that a first piece is issued only on a tag whose read is free
+     - 317 s
+   * - the same one answer per read, given that a first piece is issued only on a tag whose read is free
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 28 s
+     - 166 s
+   * - a first piece is issued only on a tag whose read is free, and one answer per read, the shown tag rules and every invariant below, with no rule on the first piece
+     - ``tnb_npt_tags``, 4 tags (``TAGS``, ``TAG_W`` and ``SHORT_TAGS`` set by parameter)
+     - prove, k-induction depth 8 (Bitwuzla)
+     - passed
+     - 14 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
      - passed
-     - 1 s
+     - 3 s
    * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants; the unit's own consumed counters equal them; a source shown ok has credit for its head
      - ``tnb_egr_credit``, the six sources of the egress
      - prove, k-induction depth 4
      - passed
-     - 47 s
+     - 161 s
    * - a header on TX is the oldest granted TLP whose header has not left, or a later one only when every TLP before it was pending at a cut; tlast comes exactly on the beat the Length gives; each payload beat is the next beat of its own TLP (inline data, or the next beat of its FIFO in pop order); no FIFO beat is popped that no granted TLP owes; ``o_waiting`` is high while a granted TLP that was not cut has not left; no grant follows a grant with payload
      - ``tnb_egr_tx``, the egress sources, with one discarding event at a time
      - bmc, depth 13
      - passed
-     - 84 s (both side by side)
+     - 347 s (both side by side)
    * - the same, with two discarding events in consecutive cycles
      - ``tnb_egr_tx``
      - bmc, depth 13
-     - fails, known issue
+     - passed
      - (with the task above)
    * - a header is taken exactly from the beat that starts a TLP on RX; a payload beat is taken exactly when it belongs to a TLP whose header came after the last function reset, so the rest of a TLP cut by a reset is never paired with the next header
      - ``tnb_rx`` (at the ports of ``tnb_rx_beats``)
      - prove, ``abc pdr``
      - passed
-     - 1 s
+     - 6 s
    * - every TLP taken on RX has exactly one outcome (posted queue, NP queue, completion path, cfg, or containment drop) unless a function reset discards it, configuration requests kept through the reset of an Initiate FLR included (counted apart from the other TLPs, replayed one a cycle once the reset ends, and dropped by a later event or link reset before their replay): outcomes never outnumber the TLPs taken, at most 5 wait besides the kept requests, and none waits 16 cycles after the last beat
      - ``tnb_rx``
      - bmc, depth 18
      - passed
-     - 64 s
+     - 188 s
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
@@ -782,6 +940,7 @@ The ordering proof and the induction proof of one answer per read carry invarian
 
 - In ``tnb_ord`` the tracked write is the pushed-number FIFO entry that ``write_ahead_r`` counts from its head, unretired and not passed by the retire pointer. The entries of that FIFO are unretired and increase from the retire pointer, and only numbers between the retire pointer and the numbering carry a retired flag. A tracked read or completion that must wait for the tracked write sits in its queue slot with its eligible flag clear and its stamp at most half the ring ahead of the retire pointer. The stamp window of a completion (at most one number ahead of the numbering) is required only while it is held behind writes, that is without the bypass bit and pushed outside an event. A bypass completion can carry any stamp, so its stamp says nothing about the numbering. The harness counts agree with the design's counts and pointers.
 - In ``tnb_npt_tags`` a read is picked for a descriptor only while nothing of it is offered, taken or answered, and its descriptor follows a cycle later while it is queued. Nothing is offered or taken while a read waits for data or for its descriptor, and an answer is counted only while the read is queued or free. A recall leaves the read waiting for a new descriptor with the synthesized kind, which it keeps until its tag is issued again.
+- For the proof without a rule on the first piece, ``tnb_npt_tags`` also keeps its tag ownership (``h_head_held``, ``h_open_counted``, ``h_piece_owned``, ``h_issue_owned``). An open read holds its head tag, whose head is itself, and no first completion of a waiting read has been chosen. A waiting read's head piece is issued, partly or wholly arrived or done, or has just expired and ends the read in this cycle. An answered read keeps its head tag pinned. The open count of a waiting read equals its pieces issued and not yet written, counting a piece whose write or far error the read sees in this cycle and one that has just expired. A piece that still expects data belongs to a waiting read, and so does a read whose later pieces are being issued.
 
 The harness settles whether the tracked write comes before a tracked entry's stamp when the later of the two is picked, while both numbers are close to the numbering, and keeps the result. Comparing stored numbers later gives false failures once the numbering has wrapped past the stamp, which a bounded run at a 4-bit arrival number showed.
 
@@ -789,25 +948,26 @@ The harness settles whether the tracked write comes before a tracked entry's sta
 
 Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
 
-The times are from the last full run of ``make formal``, which took 5 minutes 57 seconds of wall time, one ``.sby`` file at a time and with a simulation running on the same machine. The two tasks of one ``.sby`` file run side by side.
+The times are from the last full run of ``make formal``, which took 9 minutes 35 seconds of wall time with up to three ``.sby`` files at a time and the two tasks of one file side by side. The jobs of other users kept the load average near 9 on the machine's 8 cores during that run, and the proofs that were already there took about three to six times as long as in the last run on a quieter machine. At this load ``make formal`` is past the 6 minutes it aims at, and it has not been timed on a quiet machine since the proofs were added.
 
 What is not proved:
 
 - Ordering in ``tnb_ord`` is proved at the two reduced sizes, not at the package sizes (7-bit arrival numbers, 32 headers, 32 reads and 128 completions). At the package sizes the properties and invariants run in every simulation.
-- The ``tnb_ord`` proof limits stamps: a read's stamp leads the write numbering by at most one, and the stamp of a completion without the bypass bit trails it by at most four or leads it by one. The proof holds only under these two windows. rx and the tag tracker do not guarantee them by construction, and nothing proves them. They follow the design notes and are assertions in simulation (``a_stamps_legal``).
+- The ``tnb_ord`` proof assumes (``u_stamps_legal``), with the numbering counted from the writes that rx pushes or drops: a read is pushed with a stamp equal to the numbering or one ahead of it, a completion without the bypass bit with a stamp at most four numbers behind the numbering or one ahead of it, and each only while its queue has room. ``tnb_top`` connects rx's ``o_p_hdr_valid``, ``o_p_drop``, ``o_np_valid`` and ``o_np_desc`` and the tag tracker's ``o_desc_valid`` and ``o_desc`` straight to those ports. ``tnb_rx_stamps.sby`` proves at the package sizes that rx stamps every read and every completion part with exactly the numbering, which gives the read window with nothing left to simulation. The completion window is checked through ``tnb_rx``, ``tnb_npt_tags`` and ``tnb_npt_buf`` connected as in ``tnb_top`` to depth 18 at 4 tags (``tnb_cpl_stamps.sby``). The first descriptor without the bypass bit can leave at step 13, seven cycles after its completion left rx, and a write takes at least two RX beats, so the check covers the shortest path from a completion to its descriptor with writes behind it. The room in the queues is not proved and stays an assertion in simulation, as do the other input rules of the ``tnb_ord`` proof (``a_writer_legal``, ``a_reader_legal``).
+- The completion window does not hold in every case, so no unbounded proof of it is possible. A whole read waits in READ_DUE for the find-first in ``tnb_npt_reads`` that pushes one descriptor a cycle, lowest head tag first, and keeps the stamp of its last part. When a wheel advance times out many pieces at once, the expired reads become due one a cycle, and a read with data under a higher head tag waits behind all of them while writes keep arriving on the same RX stream. Its stamp then falls more than four numbers behind, which ``a_stamps_legal`` reports in simulation. With more than about 120 expiries and back-to-back writes of one payload beat the stamp can fall more than 64 numbers behind, which ``tnb_ord`` compares on the 128-number ring as a stamp ahead of the numbering, and the completion is then held until further writes have retired. This was found by reading the RTL and was not run. The bounded check cannot reach it, because no piece expires within 575 cycles of its issue, and no test in ``make test`` meets a burst of timeouts with a completion and a run of writes.
 - A completion with the bypass bit has no stamp window, because rx does not bound it. An answer that is synthesized (after an event or a timeout) or carries UR or CA keeps the zero stamp its read was given at its opening, or the stamp of an older completion part. In ``test_cont.test_hot_reset_and_flr_each_side_mid_traffic`` the answers synthesized after the Function Level Reset of side B are pushed with stamp 0 while the numbering is at 97, which on the 128-number ring reads as 31 numbers ahead. The proof leaves these stamps free, and the queue makes such a completion eligible at its push whatever its stamp.
 - Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
-- One answer per read is proved without a bound only given that a first piece is issued only on a tag whose read is free (``open_free``). That is the tracker's own tag ownership, a read's head tag being held while the read is open, and it is an assertion in simulation but not proved. Without it the induction needs invariants over the tag states (a head tag held, and pinned once its read has an answer, for as long as the read is open) and over the timeout wheel. An attempt with the tag invariants at 4 tags stopped at a tag that is expired and leaves quarantine in the same cycle, which the wheel's timing rules out but the induction does not know, so the unconditional check stays bounded at depth 10 with 128 tags. Both forms assume the interface rules of the buffer and the emission (parts reported in order, releases of held tags only, ``np_started`` of held untimed tags, pieces issued in read order, a descriptor taken only once it was given, only once and only while its read is queued, and a first completion chosen only for an answer taken and not recalled).
+- That a first piece is issued only on a tag whose read is free (``open_free``) is proved without a bound at 4 tags only (``tnb_npt_tags_open.sby``), with the tag ownership invariants above and the real timer wheel. At 128 tags one answer per read is proved given ``open_free`` and checked without it to depth 10. At 8 tags the induction at depth 8 does not close. It fails on ``h_open_counted`` in a state where all eight tags are marked for expiry and the wheel advances while they are still expiring one a cycle, which the spacing of at least 71 cycles between advances rules out. The invariant over the marks and that spacing was not written, and a run at depth 12 was stopped before it finished. Every form assumes the rules of the egress, the buffer and the emission listed above, which are assertions in simulation. The buffer and the emission are not proved to keep them.
 - Tag ownership reads the tag state inside ``tnb_npt_tags``, so it checks the tracker against its own notion of a free tag. When a tag may be reused (completion, release, quarantine) is not modelled from the ports.
-- The inductions read internal signals through the bind: the queue pointers, eligible flags and entries of ``tnb_ord_queue``, the arrival numbers, retired flags, pushed-number FIFO and header room of ``tnb_ord``, and the read states, picked read and taken flags of ``tnb_npt_reads``. A rename of those signals must be followed in the property modules, and a change of the read state encoding in ``tnb_npt_tags_props.sv``.
+- The inductions read internal signals through the bind: the queue pointers, eligible flags and entries of ``tnb_ord_queue``, the arrival numbers, retired flags, pushed-number FIFO and header room of ``tnb_ord``, the read states, open counts, issued, taken and committed flags and picked read of ``tnb_npt_reads``, and the tag states, heads, pins, issue state and expiry registers of ``tnb_npt_tags``. A rename of those signals must be followed in the property modules, and a change of the read or tag state encoding in ``tnb_npt_tags_props.sv``.
 - The re-arm bound of 17 cycles is what the design reaches after the 16-cycle function reset of an Initiate FLR or a stall. The specification gives no figure.
-- The egress TX proof is bounded at depth 13, which covers a one-beat TLP and a TLP of four payload beats through the TX register slice with cuts around them. Each further step roughly doubles the solver time, ``abc pdr`` did not converge within ten minutes, and k-induction at depth 8 failed on unreachable values of the unit's discard flag (before the TX register slice). Invariants on the unit's registers were not added.
+- The egress TX proof is bounded at depth 13, which covers a one-beat TLP and a TLP of four payload beats through the TX register slice with cuts around them. Each further step roughly doubles the solver time and ``abc pdr`` did not converge within ten minutes. k-induction at depth 8 (Bitwuzla, task ``one_failure``) passes its base case and fails in the induction step on ``p_pops_owed``, the rule that no FIFO beat is popped that no granted TLP owes. The invariants that would tie the harness queue and its counts of owed beats to the unit's registers were not written, and the failing state was not traced further.
 - The task ``repeated_failure`` lets events of one side come in consecutive cycles (for example a link down and then a hot reset of the same side, which ``tnb_cont`` can report). It found that the TX unit marked its discard flag again in the cycle it discarded the chosen TLP, so the next TLP chosen once grants resumed was discarded without being sent. The unit now marks only a chosen TLP that no earlier event discarded, and the task passes to the same depth.
 - The credit proof takes the head sizes from the sources' ``need_dw`` outputs, for every Length up to 1023 DWs. That these sizes match the granted headers (the Length, or zero without data) is checked only in simulation, by ``tnb_egr_need_props.sv`` bound into ``tnb_egr``, which has no formal form.
 - The credit induction reads the gate's registered margins and per-source sums as invariants, so a rename of those signals must be followed in ``tnb_egr_credit_props.sv``.
 - The TX properties check the order of headers by signature and the payload by its low bits. The tag written into a read header, tkeep and the header bits outside the signature are not checked by this proof.
 - Only the TX unit is proved. The sources, their drops of staged TLPs on an event, and the stall timer of ``tnb_egr`` are not, so "dropped only in a cut" is shown for a TLP once the arbiter has chosen it.
-- The receive outcome property is bounded at depth 18, which holds a full pipeline of five configuration requests through the reset of an Initiate FLR and their replay, but only a short run of traffic ahead of the 16-cycle drain window. With the kept requests ``abc pdr`` did not converge within seven minutes and k-induction at depth 12 fails on unreachable states.
+- The receive outcome property is bounded at depth 18, which holds a full pipeline of five configuration requests through the reset of an Initiate FLR and their replay, but only a short run of traffic ahead of the 16-cycle drain window. With the kept requests ``abc pdr`` did not converge within seven minutes. k-induction at depth 12 (Bitwuzla) passes its base case and fails in the induction step on ``p_outcome_owned``. The invariants that would tie the harness's counts of pending TLPs to the valid flags of stages S0 to S4, the kinds of the TLPs they hold and the kept-request slots were not written, and the failing state was not traced further.
 - The receive outcome property counts outcomes and does not match them to their TLP, so a lost TLP and a duplicated one in the same window would cancel. The drain bound of 16 cycles covers two configuration writes in a row and the replay of five kept requests, and the specification gives no figure. The model of the kept requests follows the replay of one request a cycle in ``tnb_rx``, so a change of that timing must be followed in ``tnb_rx_props.sv``.
 - ``tnb_npt_buf`` and ``tnb_npt_emit`` have no proofs.
 

@@ -5,7 +5,7 @@ from cocotb.triggers import RisingEdge
 from cocotb_bus.bus import Bus
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 
-from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES
+from .model import COMPLETION_TYPES, MEMORY_WRITES, MESSAGE_TYPES, SUPPORTED_TYPES
 from .scoreboard import EVENT_LATENCY
 from .tlp_stream import beats_to_tlp
 
@@ -40,6 +40,13 @@ class TxSink(AxiStreamSink):
 def random_pause(rng, probability):
     while True:
         yield rng.random() < probability
+
+
+def needs_grant(frame):
+    """A frame carries a non-posted TLP, which the controller sends only on a grant."""
+    dword = int.from_bytes(bytes(frame.tdata[:4]), "little")
+    kind = (dword >> 29 & 0x7, dword >> 24 & 0x1F)
+    return kind in SUPPORTED_TYPES and kind not in MEMORY_WRITES | MESSAGE_TYPES | COMPLETION_TYPES
 
 
 def tlp_credits(tlp):
@@ -100,6 +107,9 @@ class Controller:
         self.grants = 0
         self.pending_np = deque()
         self.rx_waiting = deque()  # TLPs queued on the source whose first beat has not gone yet
+        self.rx_granted = deque()  # for each of them, whether it was sent on a grant
+        self.rx_sampled = None  # last cycle whose RX edge has been sampled
+        self.take_back_due = False
         self.rx_in_tlp = False
         self.rx_current = None
         self.rx_beats = 0  # beats taken of the TLP in flight on RX
@@ -168,9 +178,57 @@ class Controller:
         self.ports[port].value = value
 
     def forget_grants(self):
-        """A function reset of this side begins: unused grants are gone, and pulses just after it are old."""
+        """A function reset of this side begins: unused grants are gone, and pulses just after it are old.
+        Non-posted TLPs queued on grants from before the reset are never sent, and one on the port that RX has
+        not taken is taken back, because the bridge may have forgotten its grant by the next edge."""
         self.grants = 0
         self.grant_mute = self.env.cycle + GRANT_SETTLE
+
+        source = self.source
+        queued = []
+        while not source.queue.empty():
+            queued.append(source.queue.get_nowait())
+        source.queue_occupancy_bytes = 0
+        source.queue_occupancy_frames = 0
+        start = max(0, len(self.rx_waiting) - len(queued))
+        waiting = list(self.rx_waiting)[start:]
+        self.rx_waiting = deque(list(self.rx_waiting)[:start])
+        self.rx_granted = deque(list(self.rx_granted)[:start])
+        for index, frame in enumerate(queued):
+            tlp = waiting[index] if index < len(waiting) else None
+            if needs_grant(frame):
+                self.withdraw(tlp)
+                frame.handle_tx_complete()
+            else:
+                self.queue_rx(frame, tlp)
+        # The port can be judged only once this edge's RX handshake has been sampled, or a header taken at it
+        # would be cut from its payload.
+        if self.rx_sampled == self.env.cycle:
+            self.take_back()
+        else:
+            self.take_back_due = True
+
+    def take_back(self):
+        """A TLP on the port that needs a grant and has not been taken is withdrawn."""
+        if self.rx_in_tlp or not self.rx_granted or not self.rx_granted[0]:
+            return
+        self.source.assert_reset(True)
+        self.source.assert_reset(False)
+        self.rx_granted.popleft()
+        self.withdraw(self.rx_waiting.popleft())
+
+    def withdraw(self, tlp):
+        """A non-posted TLP that will never be sent: the host is told that no completion comes."""
+        if tlp is None:
+            return
+        tlp.withdrawn = True
+        scoreboard = self.env.scoreboard
+        key = (int(tlp.requester_id), tlp.tag)
+        scoreboard.completions[self.name].pop(key, None)
+        scoreboard.optional_completions[self.name].pop(key, None)
+        waiter = scoreboard.waiters[self.name].pop(key, None)
+        if waiter is not None:
+            waiter(None)
 
     def abandon(self, keep_in_flight):
         """Drop what waits on RX; the TLP in flight is cut unless keep_in_flight, and far completions stay on an FLR."""
@@ -190,7 +248,10 @@ class Controller:
                 queued.insert(0, current)
             self.rx_in_tlp = False
             self.rx_current = None
-        self.rx_waiting = deque()
+        # a one-beat TLP already on the port stays there, unless forget_grants took it back
+        head = max(0, len(waiting) - len(queued))
+        self.rx_waiting = deque(waiting[:head])
+        self.rx_granted = deque(list(self.rx_granted)[:head])
         self.pending_np.clear()
         for frame, tlp in zip(queued, waiting[len(waiting) - len(queued):]):
             if keep_in_flight and tlp is not None and tlp.is_completion():
@@ -232,6 +293,7 @@ class Controller:
     # RX
     def queue_rx(self, frame, tlp):
         self.rx_waiting.append(tlp)
+        self.rx_granted.append(needs_grant(frame))
         self.source.send_nowait(frame)
 
     def rx_idle(self):
@@ -246,12 +308,16 @@ class Controller:
                 # the bridge forgot the unused grants in a reset the controller was not told of
                 self.grants = 1
             elif self.grants > MAX_UNUSED_GRANTS:
-                self.env.scoreboard.error(f"side {self.name} cycle {cycle}: {self.grants} unused NP grants, more than 32")
+                text = f"side {self.name} cycle {cycle}: {self.grants} unused NP grants, more than {MAX_UNUSED_GRANTS}"
+                self.env.scoreboard.error(text)
+                raise AssertionError(text)
 
         rx_valid = self.rx_bus.tvalid.value.binstr == "1"
         if rx_valid and self.rx_bus.tready.value.binstr == "1":
             if not self.rx_in_tlp:
                 tlp = self.rx_waiting.popleft() if self.rx_waiting else None
+                if self.rx_granted:
+                    self.rx_granted.popleft()
                 self.rx_log.append((cycle, tlp))
                 self.rx_current = tlp
                 self.rx_beats = 0
@@ -261,6 +327,15 @@ class Controller:
             self.rx_in_tlp = self.rx_bus.tlast.value.binstr != "1"
             if not self.rx_in_tlp and self.rx_current is not None:
                 self.rx_current.rx_end = cycle
+        self.rx_sampled = cycle
+        if self.take_back_due:
+            self.take_back_due = False
+            self.take_back()
+
+        for item, outcome in self.env.model.settle_held(self.name, cycle):
+            outcome.rx_tlp = item.tlp
+            outcome.source = self.name
+            self.env.scoreboard.expect(self.name, outcome)
 
         self.sample_tx(cycle)
 
@@ -282,6 +357,7 @@ class Controller:
     def sample_tx(self, cycle):
         valid = self.tx_bus.tvalid.value
         ready = self.tx_bus.tready.value.binstr == "1"
+        self.env.scoreboard.note_port(self.name, cycle, not ready)
         if not valid.is_resolvable:
             self.env.scoreboard.error(f"TX {self.name} cycle {cycle}: tvalid is {valid.binstr} after reset")
             return

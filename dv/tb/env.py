@@ -205,7 +205,7 @@ class Env:
         side = self.side(name)
         side.ctrl.forget_grants()
         self.model.cont.set_in_reset(name, True)
-        self.contain({name: EVENT_INITIATE_FLR})
+        self.contain({name: EVENT_INITIATE_FLR}, latest=cycle)
         cocotb.start_soon(self.end_initiated_reset(name))
 
     async def end_initiated_reset(self, name):

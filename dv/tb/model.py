@@ -4,7 +4,7 @@ from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from .msg_model import BAR0_OFFSETS, MessageModel, MessageSide, in_message_space
-from .tlp_stream import TnbTlp
+from .tlp_stream import TnbTlp, apply_care
 
 MASK32 = 0xFFFFFFFF
 MASK64 = 0xFFFFFFFFFFFFFFFF
@@ -130,6 +130,7 @@ EVENT_FLR = 3
 EVENT_INITIATE_FLR = 4
 EVENT_STALL = 5
 RESET_SETTLE = 300  # cycles around a reset edge in which CONT_STATUS bits 5:4 are left open
+INITIATED_RESET = 16  # cycles of the function reset that an Initiate FLR starts
 
 MSG_ERR_COR = 0x30
 MSG_ERR_NONFATAL = 0x31
@@ -320,6 +321,36 @@ class Outcome:
     peer_writes: list = field(default_factory=list)  # PeerWrites toward the partner side, queued by the scoreboard
 
 
+class HeldRequest:
+    """A request taken on RX of a side after its Initiate FLR write, while that write waits for its completion."""
+
+    def __init__(self, item, outcome, saved):
+        self.item = item
+        self.outcome = outcome
+        self.saved = saved  # (entry, half, value, known) of segment halves before a BAR0 write of this request
+
+    @property
+    def posted(self):
+        return self.item.fmt_type in POSTED_TYPES
+
+    @property
+    def taken(self):
+        return getattr(self.item.tlp, "rx_cycle", None)
+
+    @property
+    def withdrawn(self):
+        return getattr(self.item.tlp, "withdrawn", False)
+
+
+@dataclass
+class Unsettled:
+    """Requests of a side not yet taken by RX when its Initiate FLR reset began, and TLPs queued after them."""
+
+    cycle: int  # the cycle the Initiate FLR completion started on TX
+    requests: list
+    later: list = field(default_factory=list)
+
+
 # READS THROUGH A WINDOW
 PROXY_TAGS = 128
 SHORT_TAGS = 32
@@ -452,6 +483,7 @@ class Containment:
         self.dropped_known = True
         self.dropped_possible = 0  # writes an event may or may not have dropped, beyond those the scoreboard bounds
         self.pending = False  # an event may fire that the model cannot place, so the record is left open
+        self.record_open = False  # a clear of the record may or may not have been applied before a reset
         self.in_reset = {"A": False, "B": False}
         self.reset_edge = -RESET_SETTLE
         self.events = []  # (cycle, {side: code})
@@ -526,7 +558,7 @@ class Containment:
                 care &= ~(STATUS_CONTAINED | STATUS_ARMED["A"] | STATUS_ARMED["B"])
             return value, care
         if offset == REG_CONT_CAUSE:
-            if self.pending:
+            if self.pending or self.record_open:
                 return 0, 0
             if not self.cause:
                 return 0, MASK32 & ~CONT_HAS_HEADER if self.contained else MASK32
@@ -535,7 +567,7 @@ class Containment:
                 return value, MASK32 & ~CONT_HAS_HEADER
             return value | (CONT_HAS_HEADER if self.header else 0), MASK32
         if REG_CONT_HDR0 <= offset < REG_CONT_HDR0 + 16:
-            if self.header == "open" or (self.contained and not self.cause) or self.pending:
+            if self.header == "open" or (self.contained and not self.cause) or self.pending or self.record_open:
                 return 0, 0
             return (self.header[(offset - REG_CONT_HDR0) // 4] if self.header else 0), MASK32
         if offset == REG_CONT_DROPPED:
@@ -547,6 +579,7 @@ class Containment:
             self.cause = 0
             self.failed = None
             self.header = None
+            self.record_open = False
         elif offset == REG_CONT_DROPPED:
             self.dropped = 0
             self.dropped_known = True
@@ -566,10 +599,21 @@ class SegmentEntry:
         self.base_high = 0
         self.low_known = False  # base bits are not reset
         self.high_known = False
+        self.choices = {"low": None, "high": None}  # other values a half may hold after an Initiate FLR
 
     @property
     def base(self):
         return (self.base_high << 32) | self.base_low
+
+    def half(self, half):
+        return (self.base_low, self.low_known) if half == "low" else (self.base_high, self.high_known)
+
+    def set_half(self, half, value, known=True):
+        if half == "low":
+            self.base_low, self.low_known = value, known
+        else:
+            self.base_high, self.high_known = value, known
+        self.choices[half] = None
 
 
 class SideState:
@@ -813,12 +857,29 @@ class SideState:
                 if table <= offset < table + 8 * SEGMENTS:
                     entry = self.segments[window][(offset - table) // 8]
                     if offset & 0x4:
-                        entry.base_high = data
-                        entry.high_known = True
+                        entry.set_half("high", data)
                     else:
-                        entry.base_low = data & SEG_BASE_LOW
-                        entry.low_known = True
+                        entry.set_half("low", data & SEG_BASE_LOW)
                         entry.valid = bool(data & SEG_VALID)
+
+    def segment_half(self, offset):
+        """(entry, half) of a segment table DW at a BAR0 offset, or None."""
+        offset &= (1 << BAR0_SHIFT) - 4
+        for window, table in enumerate(REG_SEG_TABLE):
+            if table <= offset < table + 8 * SEGMENTS:
+                return self.segments[window][(offset - table) // 8], ("high" if offset & 0x4 else "low")
+        return None
+
+    def bar0_options(self, offset):
+        """Other values a BAR0 read of offset may return, for a segment half an Initiate FLR left undecided."""
+        found = self.segment_half(offset)
+        if found is None:
+            return []
+        entry, half = found
+        if not entry.choices[half]:
+            return []
+        valid = SEG_VALID if half == "low" and entry.valid else 0
+        return [value | valid for value in entry.choices[half]]
 
     def rid_hit(self, requester_id):
         return any(entry & RID_VALID and entry & 0xFFFF == requester_id for entry in self.rid_entries)
@@ -883,6 +944,9 @@ class Model:
         self.ambiguous = []  # completions placed where the specification allows either outcome
         self.ids_before_event = {}  # per side failed by the latest event, its ID before the event reset it
         self.msg = MessageModel(self)
+        self.held = {"A": [], "B": []}  # HeldRequests behind an Initiate FLR write that has not started its reset
+        self.held_answers = {"A": [], "B": []}  # their completions, owed after the reset
+        self.unsettled = {"A": None, "B": None}
 
     @staticmethod
     def peer(name):
@@ -896,10 +960,27 @@ class Model:
         self.last_timeout = {"A": None, "B": None}
         self.ids_before_event = {}
         self.msg.flush()
+        self.held = {"A": [], "B": []}
+        self.held_answers = {"A": [], "B": []}
+        self.unsettled = {"A": None, "B": None}
 
     # RECEIVE
     def receive(self, name, item):
         """Predict the outcome of one TLP received on RX of side name."""
+        unsettled = self.unsettled[name]
+        if unsettled is not None:
+            # decided in RX order once the requests ahead of it are settled
+            unsettled.later.append(item)
+            return Outcome(action="deferred")
+        side = self.sides[name]
+        behind = side.flr_requested and item.fmt_type not in COMPLETION_TYPES | MESSAGE_TYPES
+        saved = self.segment_halves(side, item) if behind else []
+        outcome = self.decide(name, item)
+        if behind:
+            self.note_behind(side, item, outcome, saved)
+        return outcome
+
+    def decide(self, name, item):
         side = self.sides[name]
         outcome = Outcome()
 
@@ -1007,8 +1088,7 @@ class Model:
             flr = side.cfg_write(register, item.payload_dword(0), item.first_be)
             outcome.completion = self.completion(side, item, CplStatus.SC, TlpType.CPL, 4, 0)
             if flr and side.flr_requested:
-                # a second Initiate FLR while the first waits is completed as usual, and the first reset covers it
-                outcome.completion.survives_event = True
+                # a second Initiate FLR write is held behind the first, whose reset covers it
                 flr = False
             elif flr:
                 side.flr_requested = True
@@ -1056,8 +1136,35 @@ class Model:
             request_byte_count(item.length, item.first_be, item.last_be),
             request_lower_address(item.address, item.first_be),
             data=values, care=cares)
+        self.read_options(side, offset, outcome.completion, values)
         outcome.action = "register read"
         return outcome
+
+    def read_options(self, side, offset, completion, values):
+        """Give a BAR0 read of segment halves that an Initiate FLR left undecided one completion per value mix."""
+        spans = []
+        for index, value in enumerate(values):
+            options = side.bar0_options(offset + 4 * index)
+            if options:
+                entry, half = side.segment_half(offset + 4 * index)
+                spans.append((index, entry, half, [value] + options))
+        if not spans:
+            return
+        mixes = [[]]
+        for span in spans:
+            mixes = [mix + [(span, value)] for mix in mixes for value in span[3]]
+        options = []
+        for mix in mixes:
+            option = TnbTlp(completion)
+            data = bytearray(completion.data)
+            option.settles = []
+            for (index, entry, half, _), value in mix:
+                data[4 * index:4 * index + 4] = value.to_bytes(4, "little")
+                option.settles.append((entry, half, value & SEG_BASE_LOW if half == "low" else value))
+            option.data = data
+            options.append(option)
+        completion.settles = options[0].settles
+        completion.alternatives = options[1:]
 
     # WINDOWS
     def translate(self, name, window, address):
@@ -1133,6 +1240,8 @@ class Model:
     # CONTAINMENT
     def containment_event(self, codes, uncertain=True):
         """Events of the sides in codes in one cycle; the failed sides' functions are reset."""
+        for name, code in codes.items():
+            self.close_held(name, code)
         self.cont.event(codes, uncertain)
         self.cont.count_dropped(*self.msg.contain(codes))
         self.ids_before_event = {name: int(self.sides[name].pcie_id) for name in codes}
@@ -1142,6 +1251,145 @@ class Model:
                 self.free_tags(name)
         if len(codes) == 1:
             self.msg.event(self.peer(next(iter(codes))))
+
+    # REQUESTS BEHIND AN INITIATE FLR
+    def segment_halves(self, side, item):
+        """Segment halves a BAR0 write may change, as they are before it."""
+        if item.fmt_type not in MEMORY_WRITES or not side.memory_enable or not side.bar_hit(0, item.address):
+            return []
+        halves = []
+        for index in range(min(item.length, 2)):
+            found = side.segment_half(item.address - side.bars[0] + 4 * index)
+            if found is not None:
+                entry, half = found
+                halves.append((entry, half, *entry.half(half)))
+        return halves
+
+    def note_behind(self, side, item, outcome, saved):
+        request = HeldRequest(item, outcome, saved)
+        if outcome.action == "register write":
+            base = item.address - side.bars[0]
+            request.offsets = [(base + 4 * index) & ((1 << BAR0_SHIFT) - 4) for index in range(item.length)]
+        completion = outcome.completion
+        if completion is not None:
+            config = item.fmt_type in (TlpType.CFG_READ_0.value, TlpType.CFG_WRITE_0.value)
+            completion.held = "config" if config else "other"
+            completion.held_after = None  # last cycle of the reset, once it has begun
+            if outcome.action == "config read":
+                cleared = TnbTlp(completion)
+                value = SideState(side.name, self.seg_shifts).cfg_read(item.config_register)
+                cleared.data = bytearray(value.to_bytes(4, "little"))
+                if cleared != completion:
+                    completion.alternatives = [cleared]
+        self.held[side.name].append(request)
+
+    def close_held(self, name, code):
+        """An event of side name: requests behind its Initiate FLR write are held through the reset it starts,
+        and any other event drops them and the completions still owed for them."""
+        for completion in self.held_answers[name]:
+            self.release_answer(completion)
+        self.held_answers[name] = []
+        if self.unsettled[name] is not None:
+            for request in self.unsettled[name].requests:
+                self.release_answer(request.outcome.completion)
+            self.unsettled[name] = None
+        requests, self.held[name] = self.held[name], []
+        if code != EVENT_INITIATE_FLR:
+            for request in requests:
+                self.release_answer(request.outcome.completion)
+            return
+
+        unsettled = []
+        possible = 0
+        for request in requests:
+            if request.withdrawn:
+                self.release_answer(request.outcome.completion)
+                continue
+            for op in request.outcome.peer_writes:
+                # still in the receive pipeline (not counted) or queued (counted), or taken after the reset
+                if op in self.msg.queued[op.destination]:
+                    self.msg.queued[op.destination].remove(op)
+                    op.state = "dropped"
+                    possible += 1
+            for offset in getattr(request, "offsets", ()):
+                if offset == REG_CONT_CAUSE:
+                    self.cont.record_open = True
+                elif offset == REG_CONT_DROPPED:
+                    self.cont.dropped_known = False
+            self.hold_answer(name, request.outcome.completion, self.now)
+            if request.taken is None:
+                unsettled.append(request)
+            else:
+                self.behind_reset(request)
+        self.cont.count_dropped(0, possible)
+        if unsettled:
+            self.unsettled[name] = Unsettled(self.now, unsettled)
+
+    def hold_answer(self, name, completion, cycle):
+        """The completion of a request behind the write whose completion started in cycle is owed after the reset."""
+        if completion is None or not getattr(completion, "held", None):
+            return
+        completion.held_after = cycle + INITIATED_RESET
+        completion.survives_event = completion.held == "config"
+        self.held_answers[name].append(completion)
+
+    @staticmethod
+    def release_answer(completion):
+        if completion is not None and getattr(completion, "held", None):
+            completion.held = None
+            completion.survives_event = False
+
+    @staticmethod
+    def behind_reset(request):
+        """A BAR0 write taken before the reset is applied before it or not at all."""
+        for entry, half, value, known in request.saved:
+            now, now_known = entry.half(half)
+            if not known or not now_known:
+                entry.set_half(half, now, known=False)
+            elif value != now:
+                entry.choices[half] = {value}
+
+    def settle_held(self, name, cycle):
+        """RX of side name has been sampled in cycle. Once the cycle after the Initiate FLR completion has passed,
+        every request behind the write is known to have been taken before the reset or not, and the TLPs left
+        for after the reset are decided; returns their (item, outcome) in RX order."""
+        unsettled = self.unsettled[name]
+        if unsettled is None or cycle <= unsettled.cycle:
+            return []
+        self.unsettled[name] = None
+        decided = []
+        for request in unsettled.requests:
+            if request.taken is not None and request.taken <= unsettled.cycle + 1:
+                self.behind_reset(request)
+            elif request.posted and not request.withdrawn:
+                self.release_answer(request.outcome.completion)
+                for entry, half, value, known in request.saved:
+                    entry.set_half(half, value, known)
+                decided.append((request.item, self.decide(name, request.item)))
+            else:
+                # a non-posted TLP on a grant from before the reset, which the controller never sends
+                self.release_answer(request.outcome.completion)
+        for item in unsettled.later:
+            decided.append((item, self.receive(name, item)))
+        return decided
+
+    def answer_choice(self, expected, seen, cycle):
+        """The option of an expected completion that seen matches (expected itself when none does), and what is
+        wrong with the cycle it started in. A matched option settles the segment halves it was read from."""
+        chosen = expected
+        for option in [expected] + list(getattr(expected, "alternatives", ())):
+            if apply_care(option, seen) == seen:
+                chosen = option
+                for entry, half, value in getattr(option, "settles", ()):
+                    entry.set_half(half, value)
+                break
+        problem = None
+        if getattr(expected, "held", None):
+            after = expected.held_after
+            if after is None or cycle <= after:
+                reset = "before its reset began" if after is None else f"before its reset ended after cycle {after}"
+                problem = f"completion of a request behind an Initiate FLR write, {reset}: {seen.summary()}"
+        return chosen, problem
 
     def free_tags(self, name):
         """A link down or hot reset of side name frees every tag toward it at once, quarantined or orphaned ones too."""

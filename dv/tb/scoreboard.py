@@ -8,8 +8,15 @@ from .tlp_stream import apply_care, tlp_diff
 
 SEARCH_DEPTH = 64
 # Edges from the one that samples an event's input to the last at which a TX header still counts as started.
-# The bridge acts on an event two cycles after its input changes.
+# The bridge acts on an event two cycles after its input changes, and one cycle after an Initiate FLR
+# completion starts or an egress stall arises.
 EVENT_LATENCY = 2
+CONDITION_LATENCY = 1
+CONDITION_EVENTS = (4, 5)
+# tready low at the boundary edge or the one before it lets a second chosen header wait in the TX register
+# slice behind the TLP on the port.
+HELD_EDGES = 2
+PORT_HISTORY = 8
 # A write received on a failed side this recently may still sit in its receive pipeline, where the
 # specification discards it, so it may or may not be counted in CONT_DROPPED.
 RX_PIPELINE_CYCLES = 64
@@ -46,6 +53,23 @@ class WriteGroup:
     @property
     def delivered(self):
         return self.seen == len(self.parts)
+
+
+class Followers:
+    """TLPs from before an event that may still start on one TX after the event's boundary."""
+
+    def __init__(self, boundary, fixed=None):
+        self.boundary = boundary
+        self.fixed = fixed  # set for a TX cut by its own link, or by the port state of an egress stall
+        self.held = False
+        self.on_port = None  # start of the TLP presented on the port by the boundary, outside the count
+        self.starts = []
+
+    @property
+    def allowed(self):
+        if self.fixed is not None:
+            return self.fixed
+        return 2 if self.held else 1
 
 
 class Scoreboard:
@@ -128,7 +152,7 @@ class Scoreboard:
     # OBSERVATIONS
     def observe(self, name, tlp, cycle):
         kind = (tlp.fmt, tlp.type)
-        self.note_start(name, cycle)
+        self.note_start(name, cycle, getattr(tlp, "offered", cycle))
         if tlp.is_message():
             self.observe_message(name, tlp, cycle)
         elif kind in MEMORY_WRITES:
@@ -255,7 +279,10 @@ class Scoreboard:
             else:
                 self.error(f"TX {name} cycle {cycle}: completion that no request predicts: {tlp.summary()}")
         else:
-            expected = apply_care(candidates.popleft(), tlp)
+            expected, problem = self.model.answer_choice(candidates.popleft(), tlp, cycle)
+            if problem:
+                self.error(f"TX {name} cycle {cycle}: {problem}")
+            expected = apply_care(expected, tlp)
             if not candidates:
                 del self.completions[name][key]
             if expected == tlp:
@@ -360,7 +387,9 @@ class Scoreboard:
         self.messages_waived = {"A": Counter(), "B": Counter()}
         self.tx_cuts = {"A": 0, "B": 0}  # writes cut on a failed TX, which may or may not be counted
         self.events = []
-        self.followers = {"A": {}, "B": {}}  # per TX, event boundary -> (TLPs allowed, start cycles after it)
+        self.followers = {"A": {}, "B": {}}  # per TX, event boundary -> Followers
+        self.port_watch = {"A": [], "B": []}  # Followers whose boundary edge has not been sampled yet
+        self.port_holds = {"A": deque(maxlen=PORT_HISTORY), "B": deque(maxlen=PORT_HISTORY)}  # edges, tready low
 
     def group_write(self, outcome):
         if outcome.forwarded:
@@ -380,29 +409,55 @@ class Scoreboard:
         self.open_reads.add(record)
         self.completions[name].setdefault(read.key, deque()).extend(outcome.local_answer)
 
-    # The first TLPs to start on a TX after an event's boundary may be ones the egress had already chosen, so
-    # only they may still be from before the event. That is one TLP, none on a TX cut by a link down or hot
-    # reset of its own side, and after an egress stall the number its port state allows.
-    def note_start(self, name, cycle):
-        for boundary, (allowed, starts) in self.followers[name].items():
-            if cycle > boundary and len(starts) < allowed:
-                starts.append(cycle)
+    # A TLP presented on a TX by an event's boundary has begun and is finished whenever tready takes it. Behind
+    # it only TLPs the egress had already chosen may still start after the boundary: one, or two while tready
+    # was low at the boundary. A TX cut by a link down or hot reset of its own side starts none, not even the
+    # TLP on its port, and after an egress stall the number the stalled port allows counts that TLP too.
+    def note_port(self, name, cycle, held):
+        """TX name at one edge; held when tready was low."""
+        watch = self.port_watch[name]
+        if held:
+            self.port_holds[name].append(cycle)
+            for entry in watch:
+                if entry.boundary - HELD_EDGES < cycle <= entry.boundary:
+                    entry.held = True
+        if watch and any(entry.boundary <= cycle for entry in watch):
+            self.port_watch[name] = [entry for entry in watch if entry.boundary > cycle]
+
+    def note_start(self, name, cycle, offered):
+        """A header taken at edge cycle on TX name, first presented at edge offered."""
+        for entry in self.followers[name].values():
+            if cycle <= entry.boundary:
+                continue
+            begun = offered <= entry.boundary and entry.on_port is None and not entry.starts
+            if begun and entry.fixed is None:
+                entry.on_port = cycle
+            elif len(entry.starts) < entry.allowed:
+                entry.starts.append(cycle)
 
     def may_start(self, name, cycle, settle_by):
         entry = self.followers[name].get(settle_by)
-        return cycle <= settle_by or (entry is not None and cycle in entry[1])
+        return cycle <= settle_by or (entry is not None and (cycle == entry.on_port or cycle in entry.starts))
 
     def contain(self, codes, cycle, latest=None, follow=None):
         """An event of the sides in codes: what was in flight may now go either way, within the rules.
 
-        follow maps a TX side to the number of TLPs from before the event that may still start there after
-        the boundary, where the port state of an egress stall decides it."""
-        settle_by = (cycle if latest is None else latest) + EVENT_LATENCY
+        latest is the edge by which the event's input or condition was seen, the next edge by default. follow
+        maps a TX side to the number of TLPs from before the event that may still start there after the
+        boundary, where the port state of an egress stall decides it."""
+        latency = CONDITION_LATENCY if all(code in CONDITION_EVENTS for code in codes.values()) else EVENT_LATENCY
+        settle_by = (cycle if latest is None else latest) + latency
         self.events.append((cycle, settle_by, dict(codes)))
         follow = follow or {}
         for name in ("A", "B"):
-            allowed = follow.get(name, 0 if codes.get(name) in (1, 2) else 1)
-            self.followers[name].setdefault(settle_by, (allowed, []))
+            fixed = follow.get(name, 0 if codes.get(name) in (1, 2) else None)
+            if settle_by in self.followers[name]:
+                continue
+            entry = Followers(settle_by, fixed)
+            entry.held = any(settle_by - HELD_EDGES < edge <= settle_by for edge in self.port_holds[name])
+            self.followers[name][settle_by] = entry
+            if fixed is None:
+                self.port_watch[name].append(entry)
         for name in ("A", "B"):
             for tlp in self.posted[name]:
                 group = tlp.group
@@ -524,7 +579,12 @@ class Scoreboard:
 
     def observe_optional_completion(self, name, key, tlp, cycle):
         queue, settle_by = self.optional_completions[name][key]
-        if self.may_start(name, cycle, settle_by) and apply_care(queue[0], tlp) == tlp:
+        # a completion held through an Initiate FLR reset may come after it, or never
+        want, problem = self.model.answer_choice(queue[0], tlp, cycle)
+        held = getattr(queue[0], "held", None)
+        if (held or self.may_start(name, cycle, settle_by)) and apply_care(want, tlp) == tlp:
+            if held and problem:
+                self.error(f"TX {name} cycle {cycle}: {problem}")
             queue.popleft()
             if not queue:
                 del self.optional_completions[name][key]

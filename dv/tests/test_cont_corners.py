@@ -1,16 +1,15 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
 from tb.env import INITIATED_RESET_CYCLES, LAYOUTS
 from tb.host import RequestAborted
 from tb.memory import Answer
 from tb.model import (
-    BAR0_ID_VALUE, CAUSE_MEMORY_DISABLED, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, DEVCTL_INITIATE_FLR,
-    DEVSTS_UR, ERR_VALID, MASK64, REG_CNT_MALFORMED, REG_CNT_UNEXP_CPL, REG_ERR_CAUSE, REG_ID, REG_SEG_TABLE, REG_SIDE,
-    REG_WINDOWS, RxItem, SideState,
+    BAR0_ID_VALUE, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, DEVCTL_INITIATE_FLR, ERR_VALID, MASK64,
+    REG_CNT_MALFORMED, REG_CNT_UNEXP_CPL, REG_ERR_CAUSE, REG_ID, REG_SEG_TABLE, REG_SIDE, REG_WINDOWS,
 )
-from tb.tlp_stream import TnbTlp, header_dwords, tlp_diff
+from tb.tlp_stream import TnbTlp, header_dwords
 from test_cont import (
     BOUND, PAGE, Traffic, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_errors,
     clear_record, place_offset, reenumerate, set_all_ones, start, wait_answers, with_context,
@@ -208,7 +207,8 @@ async def test_covered_initiate_flr_writes(dut):
 async def test_second_initiate_flr_around_first_completion(dut):
     """A second Initiate FLR write reaches RX B from about four cycles before to three after the first write's
     completion starts on TX B. Taken by the cycle after that start, it is covered: one reset, and its completion
-    after the reset. Taken later, it can only be taken after the reset ends and starts a reset of its own."""
+    after the reset. Queued on a grant from before the reset and not taken by then, the controller never sends
+    it. Sent later, it waits for a new grant, is taken after the reset ends and starts a reset of its own."""
     env = await start(dut, "covered_sweep_cobalt", watchdog=150_000, rx_gaps=0, tx_pause=0)
     side = env.b
     outcomes, problems = [], []
@@ -237,6 +237,13 @@ async def test_second_initiate_flr_around_first_completion(dut):
                 env.scoreboard.completions["B"].pop(key, None)
                 env.scoreboard.waiters["B"].pop(key, None)
                 task.kill()
+        if getattr(second, "withdrawn", False) and not lost:
+            resets = watch.resets()
+            assert tasks[1].result() is None, f"{what}: second write withdrawn by the controller and answered"
+            assert len(resets) == 1, f"{what}: second write withdrawn, resets {resets}"
+            outcomes.append((lead, None, len(resets)))
+            await rearm_side(env, side, 4, what)
+            continue
         if lost:
             taken = getattr(second, "rx_cycle", None)
             problems.append(f"{what}: no completion for the {'first' if first in lost else 'second'} write within 400 "
@@ -266,80 +273,15 @@ async def test_second_initiate_flr_around_first_completion(dut):
         await rearm_side(env, side, 4, what)
     env.log.info("second Initiate FLR sweep (lead, RX take minus first completion, resets): %s", outcomes)
     assert not problems, "; ".join(problems)
-    assert {delta <= 1 for _, delta, _ in outcomes} == {True, False}, f"the sweep did not cross the window: {outcomes}"
+    assert {delta <= 1 for _, delta, _ in outcomes if delta is not None} == {True, False}, \
+        f"the sweep did not cross the window: {outcomes}"
     await after_rearm_traffic(env, writes=10, reads=4)
 
 
 # REQUESTS AROUND THE FIRST INITIATE FLR COMPLETION
 PROBE_LEADS = tuple(range(-10, 8)) + tuple(range(8, 33, 3))
 PROBE_ENTRY = REG_SEG_TABLE[1] + 8 * 7 + 4  # base bits 63:32 of an unused segment, which a function reset keeps
-PROBE_LIMIT = 600
-
-
-class Claimed:
-    """TLPs that the test judges itself: the model does not decode them and the scoreboard leaves their
-    completions to the test, because a function reset between the model's decision and the bridge's makes
-    either state a legal source of the answer."""
-
-    def __init__(self, env, side):
-        self.env = env
-        self.side = side
-        self.answers = {}  # (requester, tag) -> [(cycle, completion)]
-        self.dispatch = env.dispatch
-        self.observe = env.scoreboard.observe_completion
-        env.dispatch = self.dispatch_hook
-        env.scoreboard.observe_completion = self.observe_hook
-
-    def dispatch_hook(self, ctrl, frame, item):
-        if getattr(item.tlp, "claimed", False):
-            ctrl.queue_rx(frame, item.tlp)
-            return None
-        return self.dispatch(ctrl, frame, item)
-
-    def observe_hook(self, name, tlp, cycle):
-        key = (int(tlp.requester_id), tlp.tag)
-        if name == self.side.name and key in self.answers:
-            self.answers[key].append((cycle, tlp))
-            return
-        self.observe(name, tlp, cycle)
-
-    def send(self, tlp):
-        tlp.claimed = True
-        if tlp.fmt_type not in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64):
-            self.answers[(int(tlp.requester_id), tlp.tag)] = []
-        self.side.host.send(tlp)
-
-    def seen(self, tlp):
-        return self.answers[(int(tlp.requester_id), tlp.tag)]
-
-    def forget(self, tlp):
-        self.answers.pop((int(tlp.requester_id), tlp.tag), None)
-
-    async def request(self, tlp, what):
-        """Send a claimed non-posted TLP and return its one completion."""
-        self.send(tlp)
-        await self.env.wait_for(lambda: self.seen(tlp), PROBE_LIMIT, f"{what}: completion")
-        await self.env.cycles(20)
-        answers = self.seen(tlp)
-        self.forget(tlp)
-        assert len(answers) == 1, f"{what}: {len(answers)} completions for one request"
-        return answers[0][1]
-
-    def close(self):
-        del self.env.dispatch
-        del self.env.scoreboard.observe_completion
-
-
-def rx_item(tlp):
-    dwords = header_dwords(tlp)
-    payload = bytes(tlp.data) if tlp.has_data() else b""
-    return RxItem(dwords + [0] * (4 - len(dwords)), payload, (len(payload) + 63) // 64, tlp)
-
-
-def config_read_answer(env, state, tlp):
-    """The model's completion to a configuration read, with the given side state as completer."""
-    item = rx_item(tlp)
-    return env.model.completion(state, item, CplStatus.SC, TlpType.CPL_DATA, 4, 0, data=[state.cfg_read(item.config_register)])
+PROBE_LIMIT = 400
 
 
 def table_write(side, offset, value):
@@ -353,157 +295,131 @@ def table_write(side, offset, value):
     return tlp
 
 
-async def probe_round(env, claimed, kind, lead, what):
+def expected_completion(env, side, tlp):
+    """The completion the model owes a request just sent, or None."""
+    queue = env.scoreboard.completions[side.name].get((int(tlp.requester_id), tlp.tag))
+    return queue[-1] if queue else None
+
+
+def forget_request(env, side, tlp, task):
+    """Take a request that got no completion off the scoreboard, once reported, so the sweep can go on."""
+    key = (int(tlp.requester_id), tlp.tag)
+    env.scoreboard.completions[side.name].pop(key, None)
+    env.scoreboard.waiters[side.name].pop(key, None)
+    task.kill()
+
+
+async def probe_round(env, kind, lead, what):
     """One Initiate FLR write held on TX B, TX B released, and the probe (a configuration read of the Command
-    register or a BAR0 write of a segment base) presented lead cycles from the release. Returns what the
-    judging needs."""
+    register or a BAR0 write of a segment base) presented lead cycles from the release."""
     side = env.b
     side.ctrl.tx_pause(1.0)
     first = flr_write(side)
     task = cocotb.start_soon(outcome(side.host.request(first)))
     await env.wait_for(lambda: getattr(first, "rx_end", None) is not None, 2_000, f"{what}: Initiate FLR write on RX B")
     await env.cycles(30)
-    before = None
     if kind == "read":
         probe = side.host.config_tlp(TlpType.CFG_READ_0, CFG_COMMAND)
-        before = config_read_answer(env, side.state, probe)
     else:
         probe = table_write(side, PROBE_ENTRY, env.rng.getrandbits(32))
+    trial = {"probe": probe, "answer": None, "expected": None}
     watch = ReadyWatch(env, side)
     release = env.cycle + 16
     for cycle, action in sorted([(release, "release"), (release + lead, "probe")], key=lambda pair: pair[0]):
         await at_cycle(env, cycle)
         if action == "release":
             side.ctrl.tx_pause(0)
+        elif kind == "read":
+            trial["answer"] = cocotb.start_soon(outcome(side.host.request(probe)))
+            await Timer(1, "ps")
+            trial["expected"] = expected_completion(env, side, probe)
         else:
-            claimed.send(probe)
-    await env.cycles(400)
+            side.host.send(probe)
+    await env.cycles(PROBE_LIMIT)
     watch.stop()
     result = await task
     assert result is not None and result.status == CplStatus.SC, f"{what}: Initiate FLR write completed with {result}"
-    started = header_cycle(side, result)
+    trial["started"] = header_cycle(side, result)
     resets = watch.resets()
-    assert len(resets) == 1 and resets[0][0] > started, \
-        f"{what}: RX B low for runs {resets} around the Initiate FLR completion in cycle {started}, expected one reset"
-    taken = getattr(probe, "rx_cycle", None)
-    assert taken is not None, f"{what}: probe not taken on RX B within 400 cycles of the release"
-    return {"probe": probe, "before": before, "started": started, "reset": resets[0], "taken": taken}
+    assert len(resets) == 1 and resets[0][0] > trial["started"], \
+        f"{what}: RX B low for runs {resets} around the Initiate FLR completion in cycle {trial['started']}, " \
+        f"expected one reset"
+    trial["reset"] = resets[0]
+    trial["taken"] = getattr(probe, "rx_cycle", None)
+    return trial
 
 
-def judge_read(env, claimed, trial, what):
-    """A configuration read behind the Initiate FLR write is completed once after the reset has ended, with the
-    Completer ID from before it and the register as it was before the reset or as the reset left it. One taken
-    after the reset is answered like any other, from the state the reset left."""
-    side = env.b
-    probe = trial["probe"]
-    answers = claimed.seen(probe)
-    claimed.forget(probe)
-    begin, length = trial["reset"]
-    end = begin + length
+def read_label(env, trial, what):
+    """Where the configuration read fell. The scoreboard has checked its completion against the model."""
+    probe, answer = trial["probe"], trial["answer"]
     taken = trial["taken"]
-    assert answers, f"{what}: taken on RX B in cycle {taken} (reset {begin} to {end}) and never answered"
-    assert len(answers) == 1, f"{what}: {len(answers)} completions for one configuration read"
-    cycle, seen = answers[0]
-    fresh = SideState(side.name, env.model.seg_shifts)
-    if taken < begin:
-        assert cycle >= end - 1, \
-            f"{what}: taken on RX B in cycle {taken} behind the Initiate FLR write and answered in cycle {cycle}, " \
-            f"before the reset ({begin} to {end}) ended"
-        kept = trial["before"]
-        cleared = TnbTlp(kept)
-        cleared.data = bytearray(fresh.cfg_read(CFG_COMMAND).to_bytes(4, "little"))
-        candidates = {"behind, value before the reset": kept, "behind, value the reset left": cleared}
-    else:
-        candidates = {"after": config_read_answer(env, fresh, probe)}
-    for label, want in candidates.items():
-        if seen == want:
-            return label
-    first = next(iter(candidates.values()))
-    raise AssertionError(f"{what}: answer in cycle {cycle} to a read taken in cycle {taken} (reset {begin} to {end}) "
-                         f"differs: {tlp_diff(first, seen)}")
+    if getattr(probe, "withdrawn", False):
+        assert answer.done() and answer.result() is None, f"{what}: read withdrawn by the controller and answered"
+        return "withdrawn"
+    if not answer.done():
+        forget_request(env, env.b, probe, answer)
+        raise AssertionError(f"{what}: taken on RX B in cycle {taken} (reset {trial['reset']}) and never answered")
+    reply = answer.result()
+    assert reply is not None, f"{what}: taken on RX B in cycle {taken} and dropped"
+    if taken > trial["started"] + 1:
+        return "after"
+    before = trial["expected"]
+    assert before is not None, f"{what}: taken behind the Initiate FLR write with no completion owed by the model"
+    return "behind, value before the reset" if bytes(reply.data) == bytes(before.data) else "behind, value the reset left"
 
 
-async def judge_write(env, claimed, trial, old, what):
-    """A BAR0 write of a segment base behind the Initiate FLR write is applied before the reset or not at all, and
-    leaves no log. Taken after the reset it is refused with cause 4 (Memory Space Enable clear). The base bits are
-    kept by the function reset, so the value read after re-enumeration shows which."""
+async def write_label(env, trial, old):
+    """Where the BAR0 write fell, from the segment base read back after re-enumeration. The scoreboard checks
+    the base, ERR_CAUSE and Device Status against the model, which knows whether the write was taken before
+    the reset (applied or not, no log) or after it (refused with cause 4)."""
     side = env.b
-    probe = trial["probe"]
-    begin, length = trial["reset"]
-    end = begin + length
-    taken = trial["taken"]
-    item = rx_item(probe)
-    new = item.payload_dword(0)
-
-    status_read = side.host.config_tlp(TlpType.CFG_READ_0, CFG_DEVICE_CONTROL)
-    reply = await claimed.request(status_read, f"{what}: Device Status")
-    status = int.from_bytes(reply.data[:4], "little") >> 16
-    logged = bool(status & DEVSTS_UR)
-    if logged:
-        side.state.log(CAUSE_MEMORY_DISABLED, item.dwords, False)
+    new = int.from_bytes(trial["probe"].data[:4], "little")
     await reenumerate(env, side)
-    value = (await claimed.request(bar0_read_tlp(side, PROBE_ENTRY), f"{what}: segment base read back")).data
-    value = int.from_bytes(value[:4], "little")
-    cause = (await claimed.request(bar0_read_tlp(side, REG_ERR_CAUSE), f"{what}: ERR_CAUSE")).data
-    cause = int.from_bytes(cause[:4], "little")
-    applied = value == new and new != old
-    if applied:
-        entry = side.state.segments[1][7]
-        entry.base_high = new
-        entry.high_known = True
-    assert value in (old, new), f"{what}: segment base reads {value:#x}, written {new:#x} over {old:#x}"
-    if taken >= end:
-        assert not applied and logged and cause == ERR_VALID | CAUSE_MEMORY_DISABLED, \
-            f"{what}: taken in cycle {taken}, after the reset ({begin} to {end}), reads {value:#x} with ERR_CAUSE " \
-            f"{cause:#x} and Device Status {status:#x}, expected refused with cause 4"
-        label = "refused"
-    else:
-        assert not logged and cause == 0, \
-            f"{what}: taken in cycle {taken}, before the reset ({begin} to {end}), logged ERR_CAUSE {cause:#x} with " \
-            f"Device Status {status:#x}"
-        label = "applied" if applied else "not applied"
-    return label
+    value = (await bar0(side, PROBE_ENTRY))[0]
+    await bar0(side, REG_ERR_CAUSE)
+    if trial["taken"] > trial["started"] + 1:
+        return "refused"
+    return "applied" if value == new and new != old else "not applied"
 
 
 async def probe_sweep(dut, seed, kind):
     env = await start(dut, seed, watchdog=400_000, rx_gaps=0, tx_pause=0)
     side = env.b
-    old = 0x0000_0051
     if kind == "write":
-        await side.host.bar0_write(PROBE_ENTRY, [old])
+        await side.host.bar0_write(PROBE_ENTRY, [0x0000_0051])
         await env.quiesce()
-    claimed = Claimed(env, side)
     outcomes, problems = [], []
     for lead in PROBE_LEADS:
         what = f"{'configuration read' if kind == 'read' else 'BAR0 write'} presented {lead:+d} cycles from the TX release"
-        trial = await probe_round(env, claimed, kind, lead, what)
+        errors = len(env.scoreboard.errors)
+        old = side.state.segments[1][7].base_high
+        trial = await probe_round(env, kind, lead, what)
         try:
             if kind == "read":
-                label = judge_read(env, claimed, trial, what)
+                label = read_label(env, trial, what)
+                await reenumerate(env, side)
             else:
-                label = await judge_write(env, claimed, trial, old, what)
+                label = await write_label(env, trial, old)
         except AssertionError as error:
             # recorded, and the sweep goes on so that the log shows every offset
             problems.append(str(error))
             label = "failed"
-        if kind == "write":
-            old = side.state.segments[1][7].base_high
-            if not side.state.memory_enable:
-                await reenumerate(env, side)
-        begin, length = trial["reset"]
-        outcomes.append((lead, trial["taken"] - trial["started"], trial["taken"] - begin - length, label))
-        if kind == "read":
-            await reenumerate(env, side)
         await check_record(side.peer, 4, side.name, what)
         await check_dropped(env, side.peer, what)
         await clear_errors(side)
         await clear_record(env)
         await env.rearm()
-    claimed.close()
+        if len(env.scoreboard.errors) > errors:
+            problems.append(f"{what}: " + " | ".join(env.scoreboard.errors[errors:errors + 3]))
+        taken = trial["taken"]
+        begin, length = trial["reset"]
+        outcomes.append((lead, None if taken is None else taken - trial["started"],
+                         None if taken is None else taken - begin - length, label))
     env.log.info("%s sweep (lead, RX take minus first completion, RX take minus reset end, outcome): %s", kind, outcomes)
-    before = [row for row in outcomes if row[1] < 0]
-    after = [row for row in outcomes if row[2] >= 0]
-    assert before and after, f"the sweep did not reach both sides of the reset: {outcomes}"
+    labels = {row[3] for row in outcomes}
+    behind = {label for label in labels if label.startswith("behind") or label in ("applied", "not applied")}
+    after = labels & {"after", "refused"}
+    assert behind and after, f"the sweep did not reach both sides of the reset: {outcomes}"
     await after_rearm_traffic(env, writes=10, reads=4)
     assert not problems, f"{len(problems)} of {len(outcomes)} rounds failed: " + "; ".join(problems)
 
@@ -512,18 +428,19 @@ async def probe_sweep(dut, seed, kind):
 @with_context
 async def test_config_read_around_initiate_flr_completion(dut):
     """A configuration read of the Command register reaches RX B from ten cycles before to thirty after the first
-    Initiate FLR completion starts on TX B. Taken behind the Initiate FLR write it is answered once after the
-    reset, with the Completer ID from before it. Taken after the reset it is answered from the state the reset
-    left."""
+    Initiate FLR completion starts on TX B, and the model judges each answer. Taken behind the Initiate FLR
+    write it is answered once after the reset, with the Completer ID from before it and the register as it was
+    before the reset or as the reset left it. Queued on a grant from before the reset and not taken by then,
+    the controller never sends it. Sent later, it waits for a new grant and is answered from the reset state."""
     await probe_sweep(dut, "cfg_probe_indigo", "read")
 
 
 @cocotb.test()
 @with_context
 async def test_bar0_write_around_initiate_flr_completion(dut):
-    """A BAR0 write of a segment base reaches RX B over the same window. Taken well before the reset it is applied
-    and kept by the reset, taken after the reset it is refused with cause 4, and in between it is applied or
-    discarded without a log."""
+    """A BAR0 write of a segment base reaches RX B over the same window. Taken behind the Initiate FLR write it
+    is applied or discarded without a log, and the base bits, which the reset keeps, are read back against the
+    model. Taken after the reset it is refused with cause 4 (Memory Space Enable clear)."""
     await probe_sweep(dut, "bar0_probe_jade", "write")
 
 

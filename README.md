@@ -100,15 +100,14 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - Of the six units within the limit only `tnb_rx` and `tnb_cont` have finished layout figures. `tnb_xlat`, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, only the flow's figures after global routing (doc/synthesis.rst, Layout results).
 - Every path from an input port into a flop needs hold padding, because the SDC gives the ports a minimum delay of 0 against the ideal clock edge while the clock trees of the units add 150 to 230 ps at the slow corner. Hold repair after clock tree synthesis adds 1 % (`tnb_xlat`) to 31 % (`tnb_cont`) to a unit's area, and the buffers sit on some setup paths too (after global routing the worst setup path of `tnb_egr`, +6.1 ps, crosses five of them, about 480 ps, and that of `tnb_cfg`, +18.9 ps, crosses fifteen). The flow's limit of 20 % added buffers had to be raised, and `tnb_egr` also needs the platform's hold cells (doc/synthesis.rst, Layout).
 - The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
-- `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE`, and has no recorded result: a run on a loaded machine was stopped by its 10,000-second wall-clock limit before it finished, and a second run, started outside CI on commit 4afeb6f, had not finished after more than three hours. The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
+- `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE` on the build of `FREE_CLOCK=1`, whose wrapper clocks the bridge alone through the idle waits (doc/verification.rst, Long completion timeouts). It has no recorded result yet: the run started outside CI on commit 86bc774 had not finished after 37 minutes when this was written, and at the 0.52 ms per cycle measured at 5,000 us its 32.3 million cycles take about 4.7 hours. The longest window that has finished at the top level is 5,000 us (`test_timeout_window_5000_us_both_modes`, passed, 3,234,755 cycles in 28 minutes). The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). At the top level only a change between two values is tested, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
 - After a run of posted writes dropped behind a stalled write, the ordering retire pointer moves one number per cycle, so reads and completions behind them can wait up to 63 cycles longer than needed. Normal in-order retirement has no lag.
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
-- The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and only under stamp windows for reads and for completions without the bypass bit, which rx and the tag tracker do not guarantee by construction and which are asserted in simulation only. One answer per read is proved only given that a first piece is issued only on a tag whose read is free, which is asserted in simulation but not proved, and without that it is checked to depth 10 (bounded). The egress TX order and framing are checked to depth 13 and the receive outcomes to depth 18 (bounded). Of the egress only the credit gate and the TX unit are proved, and `tnb_npt_buf` and the emission have no proofs (doc/verification.rst, Formal).
-- While a TX holds `tready` low, a one-beat TLP on the port can have a second chosen TLP behind it in the TX register slice and a third chosen to follow, and an event then lets both leave after its boundary (the specification allows two, Containment, Events). The stall tests tell the scoreboard how many TLPs may follow from the beat on the stalled port, and `test_cont_stall.test_stall_condition_rearmed_by_link_down` checks the case of two. After every other event the scoreboard lets only the first TLP after the boundary be one from before the event, so a test that holds a TX across such an event with these TLPs would report the second one. No test run so far does this.
+- The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and under stamp windows for reads and for completions without the bypass bit. rx is proved to stamp reads and completion parts with exactly the count of writes it has numbered, which settles the read window, but the completion window is checked through rx and the tag tracker only to depth 18 at 4 tags (bounded), and the room in the queues and the other input rules of the ordering proof are asserted in simulation only. Reading the RTL shows that the completion window can be broken. A whole read waits behind every lower head tag in the descriptor pick, so a burst of timeouts can hold its descriptor while writes arrive on the same RX stream, and after more than about 120 expiries its stamp can fall more than 64 numbers behind, where `tnb_ord` reads it as ahead and holds the completion until further writes retire. This was not run. That a first piece is issued only on a tag whose read is free is proved at 4 tags only, at 128 tags one answer per read is proved given that rule and checked without it to depth 10 (bounded), and the rules of the egress, the buffer and the emission that these proofs assume are asserted in simulation only. The egress TX order and framing are checked to depth 13 and the receive outcomes to depth 18 (bounded), because k-induction fails in its induction step and the invariants it needs were not written. Of the egress only the credit gate and the TX unit are proved, and `tnb_npt_buf` and the emission have no proofs of their own (doc/verification.rst, Formal).
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- The reference model of the testbench does not follow the rule for requests behind an Initiate Function Level Reset yet (interface specification, Containment, Events). It expects only a second Initiate FLR write to be completed after the reset, so it reports the completion of any other configuration request, BAR0 read or refused request taken behind the write as sent to a failed side, and it does not accept a held configuration read that returns the reset value. The sweeps of `test_cont_corners` that cross this window with a configuration read or a BAR0 write bypass the model and build their expected answers from the specification.
-- For an Initiate FLR the controller model keeps the non-posted TLPs that its host queued on grants received before the reset and sends them after it, which the specification does not allow (Reset). With configuration reads queued across the reset, a probe saw the model count more than 32 unused grants. No test in `make test` queues requests across an Initiate FLR reset.
+- The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset and has two failing tests in `dv/known_issues.txt`: with the side's own window reads queued behind the write and its TX held, the assertion `a_started_popped` of `tnb_npt_emit_heads` stops the simulation (that test is marked skip in `make test` and runs when named with `TESTCASE`), and with the other host's traffic on that TX, TLPs from before the event start after it beyond what the scoreboard allows and an ERR_FATAL bit of Device Status is not yet traced.
+- The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so in the stall tests a 33rd grant pulse still restarts the count.
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994). Input ports still reach deep logic: the link-state inputs reach the dropped-write counter of `tnb_cont` (23 cells, the worst path) and the header room of `tnb_ord`, and `i_b_tx_tready` reaches the header room of `tnb_ord` through the started pulse and the posted retire (23 cells). The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 19 minutes here (1,127 s for the six checks on commit 62ca6e0), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes. `make formal` alone takes about 6 minutes.
