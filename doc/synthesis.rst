@@ -27,8 +27,8 @@ Flow
      - ``WC``, ``WC BC``
      - synthesis maps at the slow corner, and both corners are loaded for timing
    * - ``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``
-     - ``fakeram7_256x32``, ``fakeram7_256x256``, ``fakeregfile_128x64``
-     - the three macro shapes the RAM wrappers use
+     - ``fakeram7_256x32``, ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeregfile_128x64``
+     - the macro shapes the RAM wrappers use, ``fakeram7_64x256`` at the reduced size of ``tnb_npt``
    * - ``MACRO_PLACE_HALO``
      - 2 2
      - macros are small, so a narrow halo is enough
@@ -42,16 +42,79 @@ Flow
 Constraints
 -----------
 
-The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every port other than the clock has a maximum input or output delay of 348 ps (20 % of the period) and a minimum of 0.
+The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every other port has its delays on the virtual clock ``port_clk``, which has the same period and a source latency of 73.3 ps at the least and 324.5 ps at the most. Beyond that latency every port has a maximum input or output delay of 348 ps (20 % of the period) and a minimum of 0.
 
-- Both PCIe controllers run on ``i_clk`` and drive and sample the ports from flops, so 20 % covers their clock-to-output or setup time and the wiring to the bridge.
-- The minimum of 0 assumes the controller launches with no delay and needs no hold time. Hold is not analyzed before clock tree synthesis.
+- Both PCIe controllers run on ``i_clk``, and their transaction-layer flops hang on the same clock tree as the bridge's own, so a port is launched or captured about as late as a flop of the bridge. The latency of ``port_clk`` is the range of the bridge's own clock tree insertion delays over every unit, from the earliest sink to the latest.
+- OpenSTA's ``set_clock_latency`` takes no corner, and the flow reads one SDC for both corners, so one range serves both. Its minimum is the earliest sink at the fast corner and its maximum the latest sink at the slow corner. OpenSTA could keep a separate SDC per mode (``read_sdc -mode``), but the stock flow defines its corners with a single mode.
+- OpenSTA takes the minimum as the early latency and the maximum as the late one. A port path is launched at the minimum and captured at the maximum for hold, and launched at the maximum and captured at the minimum for setup.
+- 20 % of the period covers the controller's clock-to-output or setup time and the wiring to the bridge.
+- Until clock tree synthesis ``i_clk`` is ideal, with no latency. ``make synth`` and the layout stages up to placement therefore capture an input path as early as 0 and launch an output path at 0, so input paths show less setup slack there than after clock tree synthesis, and output paths more.
 - ``i_rst_n`` has a false path. The synchronous reset reaches every control flop, the RAM write enables and the port handshake gates, and its net is buffered for that load only at placement. ``make pnr`` lifts this exception from the floorplan SDC on, so the reset is timed from placement onward.
+
+The insertion delays below were read by ``make pnr-latency`` (``report_clock_latency`` of OpenSTA) on the result of each unit's clock tree synthesis stage, ``make pnr-unit-<unit> PNR_STAGE=cts``, on the RTL of commit 86bc774. Those runs had a provisional latency of 150 to 230 ps in the SDC. ``tnb_cont`` stopped at the flow's limit of added hold buffers in that stage, so its figure comes from a run with the raised limit of ``syn/pnr_hold.tcl``. ``tnb_ord`` and ``tnb_npt`` were past the cell limit at this commit and have no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - corner
+     - earliest sink (ps)
+     - latest sink (ps)
+   * - ``tnb_rx``
+     - WC
+     - 199.9
+     - 235.0
+   * - ``tnb_rx``
+     - BC
+     - 126.4
+     - 152.4
+   * - ``tnb_xlat``
+     - WC
+     - 181.0
+     - 235.4
+   * - ``tnb_xlat``
+     - BC
+     - 116.5
+     - 162.2
+   * - ``tnb_egr``
+     - WC
+     - 219.0
+     - 271.3
+   * - ``tnb_egr``
+     - BC
+     - 140.9
+     - 186.9
+   * - ``tnb_cfg``
+     - WC
+     - 264.9
+     - 324.5
+   * - ``tnb_cfg``
+     - BC
+     - 176.8
+     - 225.0
+   * - ``tnb_msg``
+     - WC
+     - 264.2
+     - 303.6
+   * - ``tnb_msg``
+     - BC
+     - 174.5
+     - 208.0
+   * - ``tnb_cont``
+     - WC
+     - 143.7
+     - 159.6
+   * - ``tnb_cont``
+     - BC
+     - 73.3
+     - 81.3
+
+The range is therefore 73.3 ps (``tnb_cont`` at the fast corner) to 324.5 ps (``tnb_cfg`` at the slow corner). It is wider than the spread of any one unit at one corner, so a port path must still be padded for hold wherever the flop at the bridge end has a short tree. An output launched by the earliest flop of ``tnb_cont`` at the fast corner needs about 251 ps from its clock pin to the port to meet hold, and an input captured by the latest flop of ``tnb_cfg`` at the slow corner needs as much from the port.
 
 Results
 -------
 
-All figures in this section were measured by ``make synth`` on commit 86f9994, which has the TX register slice, the registered recall check, the configuration requests held through an Initiate FLR and the egress stall drop. The only later RTL change is one term of the TX discard flag in ``tnb_egr_tx``. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. The previous run, on a design without those changes, gave 632,249 cells and 94.1 ps.
+All figures in this section were measured by ``make synth`` on commit 86f9994, which has the TX register slice, the registered recall check, the configuration requests held through an Initiate FLR and the egress stall drop. Later commits changed the TX discard flag and the owed start of ``tnb_egr`` (a61bac1, 62ca6e0) and the dropped-write counter of ``tnb_cont`` (83757f9), and were not synthesized at full size. The run had the port delays of the previous SDC, on the ideal edge of ``i_clk`` with no latency, so its input paths had more setup slack and its output paths less than ``port_clk`` now gives. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. The previous run, on a design without those changes, gave 632,249 cells and 94.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -167,24 +230,48 @@ Caveats
 Layout
 ------
 
-``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same 20 % budget and a minimum of 0. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
+``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same port clock and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
 
 - Every net is routed and the detailed router reports no violation.
 - No setup or hold slack is negative at the slow (``WC``) or the fast (``BC``) corner, with the parasitics that OpenRCX extracts in the finish stage and a propagated clock.
 - A path from ``i_rst_n`` is timed.
+- The unit was timed with the latency of ``port_clk`` that ``syn/constraint.sdc`` has now.
 
 The target adds three things to the stock flow, the last two through the flow's own hooks:
 
 - After floorplan the target appends ``unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]`` to the floorplan SDC, which the placement stages read. The SDC written after clock tree synthesis (``4_cts.sdc``) no longer has the false path, so the reset is timed from placement on.
-- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once. It stops at 20 % added buffers, and ``tnb_cont`` reached that limit with hold still failing (``RSZ-0060``). The ports have a minimum delay of 0 against the ideal clock edge while the clock tree of ``tnb_cont`` has an insertion delay of about 155 ps at the slow corner, so every path from a port into a flop needs padding. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises the limit to the tool's maximum of 100 %. With ``BUFx2`` alone ``tnb_egr`` still failed hold at that limit (21,619 buffers, -37 ps), so the script also allows the platform's hold cells ``HB1xp67`` to ``HB4xp67`` during repair. The platform keeps every ``xp`` cell out of use to ease congestion, and the hold cells are the only ones let back in. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
-- ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner, the number of failing endpoints, the reset check and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
+- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once, and stops with an error (``RSZ-0060``) at 20 % added buffers. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises that limit to the tool's maximum of 100 %, because ``tnb_cont`` needs more. Its clock tree is short (73.3 to 81.3 ps at the fast corner) while ``port_clk`` captures its outputs as late as the latest flop of ``tnb_cfg`` (324.5 ps), and its outputs come straight from flops, so every output path is padded for hold. In its clock tree synthesis stage with a latency of 150 to 230 ps, ``tnb_cont`` stopped at the 20 % limit with 337 buffers and -91.6 ps of hold slack left. The platform's hold cells (``HB1xp67`` to ``HB4xp67``) stay out of use, as the platform sets. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
+- ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner over both clocks, the number of failing endpoints, the reset check, the latency of ``port_clk`` in force and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
 
-``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, and when the router's log and report disagree on the number of violations. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run.
+``make pnr-latency`` reads the clock tree insertion delay of every unit in ``PNR_DESIGNS`` whose clock tree synthesis has run (``make pnr-unit-<unit> PNR_STAGE=cts`` stops there), at both corners, with the earliest and the latest sink. ``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, when the router's log and report disagree on the number of violations, and when a unit was timed with another port clock latency than the SDC's. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run, with the latency of ``port_clk`` that ``syn/constraint.sdc`` has at that time.
 
 Layout results
 ^^^^^^^^^^^^^^
 
-These figures were measured by ``make pnr`` (units run one at a time with ``make pnr-unit-<unit>``) and read back with ``make pnr-report``, on the RTL of commit 4afeb6f. The flow commit is the one whose ``syn/`` the unit was laid out with. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+No unit has finished layout under the current SDC. The units of commit 86bc774 (``tnb_rx``, ``tnb_xlat``, ``tnb_egr``, ``tnb_cfg`` and ``tnb_msg``) keep the synthesis, floorplan and placement of their clock tree synthesis runs, which had the provisional latency of 150 to 230 ps, and are laid out again from clock tree synthesis on with the range of 73.3 to 324.5 ps. ``tnb_cont`` is laid out whole on its new RTL, and ``tnb_ord`` and ``tnb_npt`` at their reduced sizes. The hold repair of the clock tree synthesis stage with the final range gave the figures below, from the stage's log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - endpoints failing hold before repair
+     - worst hold slack before repair (ps)
+     - after repair (ps)
+     - area added
+   * - ``tnb_rx``
+     - 2,707
+     - -180.9 (``o_np_desc[10]``)
+     - +0.006
+     - 64.1 %
+   * - ``tnb_xlat``
+     - 385
+     - -129.7 (``o_table_rdata[14]``)
+     - -73.1 (``o_table_hit[1]``)
+     - 2.0 %
+
+The repair after global routing met hold on ``tnb_xlat`` with 160 more buffers (+0.29 ps). Its worst path before that ran from the flop ``o_table_hit[1]`` straight to its port, which ``port_clk`` captures at 324.5 ps for hold, about 160 to 210 ps after the unit's own clock reaches its flops at BC.
+
+The figures below were measured under the previous SDC, whose port delays referred to the ideal edge of ``i_clk`` with a minimum of 0, by ``make pnr`` (units run one at a time with ``make pnr-unit-<unit>``) and read back with ``make pnr-report``, on the RTL of commit 4afeb6f. The flow commit is the one whose ``syn/`` the unit was laid out with. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
@@ -270,53 +357,61 @@ The worst setup path of ``tnb_egr`` after global routing starts at ``i_pld_valid
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
 
-The cell counts below come from the synthesis step of ``make pnr`` for each unit alone, on the RTL of commit 4afeb6f. Two units are past the limit and are not laid out. Their sizes are package constants of ``rtl/tnb_pkg.sv`` today, so ``PNR_PARAMS`` has nothing to set.
+The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, for each unit alone at full size. ``tnb_ord`` and ``tnb_npt`` are past the limit at full size, and their figures are from commit 4afeb6f.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - commit
      - cells after synthesis
      - macros
      - laid out
    * - ``tnb_rx``
-     - 10,516
+     - 86bc774
+     - 13,415
      - 0
      - yes
    * - ``tnb_xlat``
+     - 86bc774
      - 11,253
      - 4 ``fakeram7_256x32``
      - yes
    * - ``tnb_ord``
+     - 4afeb6f
      - 65,914
      - 8 ``fakeregfile_128x64``
-     - no, past 40,000 cells
+     - only at a reduced size
    * - ``tnb_npt``
+     - 4afeb6f
      - 167,804
      - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
-     - no, past 40,000 cells
+     - only at a reduced size
    * - ``tnb_cfg``
-     - 27,292
+     - 86bc774
+     - 30,002
      - 0
      - yes
    * - ``tnb_egr``
-     - 19,219
+     - 86bc774
+     - 22,093
      - 0
      - yes
    * - ``tnb_cont``
-     - 1,179
+     - 86bc774
+     - 1,208
      - 0
      - yes
    * - ``tnb_msg``
+     - 86bc774
      - 33,691
      - 0
      - yes
 
-Most of the flops of ``tnb_ord`` are queue entries (4,064 in the NP queue of 32, 2,912 in the posted header FIFO of 32, 2,304 in the completion queue of 128), and the rest of its cells are the selection logic of those queues. In ``tnb_npt`` the per-tag state of 128 tags and the emission's 8-line payload FIFO hold most of the 19,571 flops. Reduced sizes need these constants to become parameters of the units, passed down from ``tnb_top`` with today's values as defaults:
+Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP queue of 32, 2,912 in the posted header FIFO of 32, 2,304 in the completion queue of 128), and the rest of its cells are the selection logic of those queues. In ``tnb_npt`` the per-tag state of 128 tags and the emission's 8-line payload FIFO hold most of the 19,571 flops. Since commit c47fb29 both sizes are parameters of the units, passed down from ``tnb_top`` with the package values as defaults, and ``syn/synth.mk`` sets the reduced sizes of layout:
 
-- ``tnb_ord``: ``P_HDR_DEPTH``, ``NP_DEPTH``, ``CPL_DEPTH`` and the posted arrival numbering (``ARRIVAL_W``, which sizes the pushed FIFO).
-- ``tnb_npt``: ``TAGS`` with ``TAG_W``, and the buffer lines that follow from it (``LINES``, ``LINE_W``, ``BANK_LINES``), with ``SHORT_TAGS`` at most ``TAGS`` and ``CPL_DEPTH`` of ``tnb_ord`` equal to ``TAGS``.
-- The RAM wrappers map only the shapes of the full size (256 lines per bank, 128 entries of the register file). A reduced buffer needs another macro shape of the platform (``fakeram7_64x256`` has the lef and lib) or a flop model below some depth.
+- ``PNR_PARAMS_tnb_ord``: ``P_HDR_DEPTH`` 16, ``NP_DEPTH`` 16, ``CPL_DEPTH`` 32 and ``ARRIVAL_W`` 6.
+- ``PNR_PARAMS_tnb_npt``: ``TAGS`` 8, ``TAG_W`` 3 and ``SHORT_TAGS`` 2. The completion datapath of ``tnb_npt`` does not scale with the tags and takes about 28,000 cells alone, so only eight tags fit under the limit.
 
 Gate-level checks
 -----------------
@@ -365,11 +460,11 @@ The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on 
      - 1 of 3
      - passed
 
-The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle). ``make gate-x-top`` has not been run, because no full netlist of the current RTL was available (the last ``make synth`` was stopped before its synthesis step finished).
+The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle). ``make gate-x-top`` has not been run, because ``make synth`` has not been run on the current RTL, which has the registered drop pulses of ``tnb_cont`` (83757f9) and the registered posted retire and unit sizes of ``tnb_ord`` and ``tnb_npt`` (c47fb29).
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
-``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. A unit-sized run is not possible, because ``tnb_top`` has no parameters for a reduced size. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
+``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. Since commit c47fb29 ``tnb_top`` passes the sizes of ``tnb_ord`` and ``tnb_npt`` down as parameters, so a netlist of the whole design at a reduced size could be made, but ``make gate-top`` reads the full netlist of ``make synth`` and no reduced one was made. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
 
 Running
 -------
@@ -379,6 +474,9 @@ Running
    make synth                      synthesis and slow-corner timing, fails on negative slack
    make pnr                        layout of every unit, outside CI
    make pnr PNR_DESIGNS=tnb_egr    layout of one unit
+   make pnr-unit-tnb_egr PNR_STAGE=cts
+                                   one unit through clock tree synthesis only
+   make pnr-latency                insertion delays of the units after clock tree synthesis
 
 ``make synth`` prints the summary by unit. The reports are in ``build/syn/reports/asap7/tnb/base``:
 
@@ -390,6 +488,6 @@ Running
    * - ``synth_stat.txt``
      - cell count and area from Yosys
    * - ``tnb_timing_summary.txt``
-     - cells, area, macros and the worst path of each unit
+     - cells, area, macros, the worst path of each unit, and the worst and the deepest path from an input port with their cell counts
    * - ``tnb_timing_wc.rpt``
-     - the 20 worst endpoints and the 3 worst paths in full of each unit, the constraint checks and the reset paths with the cut lifted
+     - the 20 worst endpoints and the 3 worst paths in full of each unit, the worst and the deepest input path in full, the constraint checks and the reset paths with the cut lifted

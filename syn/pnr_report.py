@@ -14,6 +14,9 @@ SLACK_LINE = re.compile(r"slack (WC|BC) (setup|hold) (-?\d+\.\d) failing (\d+)")
 RESET_LINE = re.compile(r"reset timed (yes|no)(?: (-?\d+\.\d))?")
 ROUTED_LINE = re.compile(r"routed (yes|no)")
 CLOCK_LINE = re.compile(r"clock (\d+\.\d)")
+LATENCY_LINE = re.compile(r"port latency (\d+\.\d) (\d+\.\d)")
+SDC_LATENCY = re.compile(r"set port_latency_(min|max) (\d+(?:\.\d+)?)")
+SDC_FILE = Path(__file__).resolve().parent / "constraint.sdc"
 DRC_LOG_LINE = re.compile(r"Number of violations = (\d+)\.")
 
 METRICS = {
@@ -61,9 +64,11 @@ def timing(reports):
             figures["routed"] = match.group(1) == "yes"
         elif match := CLOCK_LINE.fullmatch(line):
             figures["clock"] = float(match.group(1))
+        elif match := LATENCY_LINE.fullmatch(line):
+            figures["latency"] = (float(match.group(1)), float(match.group(2)))
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-    needed = [(corner, check) for corner in CORNERS for check in CHECKS] + ["reset", "routed", "clock"]
+    needed = [(corner, check) for corner in CORNERS for check in CHECKS] + ["reset", "routed", "clock", "latency"]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path} has no line for {key}")
@@ -83,7 +88,14 @@ def drc_count(reports, logs):
     return entries
 
 
-def unit_row(run, unit):
+def sdc_latency():
+    found = dict(SDC_LATENCY.findall(read(SDC_FILE)))
+    if set(found) != {"min", "max"}:
+        raise ReportError(f"{SDC_FILE} sets no port_latency_min and port_latency_max")
+    return (round(float(found["min"]), 1), round(float(found["max"]), 1))
+
+
+def unit_row(run, unit, latency):
     reports = run / "reports/asap7" / unit / "base"
     logs = run / "logs/asap7" / unit / "base"
     row = {"unit": unit}
@@ -93,6 +105,8 @@ def unit_row(run, unit):
     problems = []
     if row["clock"] != CLOCK_PS:
         problems.append(f"clock {row['clock']} ps")
+    if row["latency"] != latency:
+        problems.append("port clock latency %.1f to %.1f ps, not that of the SDC" % row["latency"])
     for corner in CORNERS:
         for check in CHECKS:
             slack, failing = row[(corner, check)]
@@ -114,26 +128,31 @@ def main():
     parser.add_argument("units", nargs="+")
     arguments = parser.parse_args()
 
+    try:
+        latency = sdc_latency()
+    except ReportError as error:
+        print(f"pnr-report: FAILED, {error}")
+        return 1
     header = ("unit", "cells", "buffers", "area/um2", "util/%", "WC setup", "WC hold", "BC setup", "BC hold",
-              "reset", "routed", "DRC")
-    print("%-9s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s" % header)
+              "reset", "routed", "DRC", "port clock")
+    print("%-9s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s  %s" % header)
     unreadable = []
     failed = []
     for unit in arguments.units:
         try:
-            row = unit_row(arguments.run, unit)
+            row = unit_row(arguments.run, unit, latency)
         except ReportError as error:
             print(f"{unit:9s} no figures: {error}")
             unreadable.append(unit)
             continue
         slacks = [row[(corner, check)][0] for corner in CORNERS for check in CHECKS]
-        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d" % (
+        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d  %.1f-%.1f" % (
             unit, row["cells"], row["buffers"], row["area"], 100 * row["utilization"], *slacks,
-            "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"]))
+            "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"], *row["latency"]))
         if row["problems"]:
             failed.append(f"{unit} ({', '.join(row['problems'])})")
     print("cells without fillers, buffers added by timing repair, slack in ps at the 1739 ps clock with the "
-          "parasitics of the finish stage")
+          "parasitics of the finish stage, port clock latency in ps (the SDC has %.1f-%.1f)" % latency)
     if unreadable:
         print(f"pnr-report: FAILED, no figures for {' '.join(unreadable)}")
     if failed:

@@ -13,7 +13,12 @@ foreach corner {WC BC} {
     if {[llength $paths] == 0} {
       error "no $check path at corner $corner"
     }
-    set slack [get_property [lindex $paths 0] slack]
+
+    # One path comes back for each capture clock, i_clk and port_clk
+    set slack inf
+    foreach path $paths {
+      set slack [expr {min($slack, [get_property $path slack])}]
+    }
     set failing [llength [find_timing_paths -corner $corner -path_delay $delay \
                             -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]]
     puts $tnb_handle [format "slack %s %s %.1f failing %d" $corner $check $slack $failing]
@@ -30,8 +35,28 @@ set reset_paths [find_timing_paths -corner WC -path_delay max -from [get_ports i
 if {[llength $reset_paths] == 0} {
   puts $tnb_handle "reset timed no"
 } else {
-  puts $tnb_handle [format "reset timed yes %.1f" [get_property [lindex $reset_paths 0] slack]]
+  set slack inf
+  foreach path $reset_paths {
+    set slack [expr {min($slack, [get_property $path slack])}]
+  }
+  puts $tnb_handle [format "reset timed yes %.1f" $slack]
 }
+
+# PORT CLOCK LATENCY
+# Read back from the constraints in force, so the table can tell which SDC timed the unit
+set sdc_copy $::env(REPORTS_DIR)/tnb_pnr_timing.sdc
+write_sdc $sdc_copy
+set sdc_handle [open $sdc_copy r]
+set sdc_text [read $sdc_handle]
+close $sdc_handle
+file delete $sdc_copy
+foreach bound {min max} {
+  if {![regexp -line "^set_clock_latency -source -$bound (\\S+) \\\[get_clocks \\{port_clk\\}\\\]\$" \
+          $sdc_text - latency($bound)]} {
+    error "no $bound source latency of port_clk in the constraints"
+  }
+}
+puts $tnb_handle [format "port latency %.1f %.1f" $latency(min) $latency(max)]
 
 # ROUTING
 puts $tnb_handle "routed [expr {[design_is_routed] ? {yes} : {no}}]"

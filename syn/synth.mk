@@ -14,8 +14,14 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_
 # that PNR_PARAMS_<unit> sets through its parameters (pairs of name and value).
 PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt tnb_cfg tnb_egr tnb_cont tnb_msg
 PNR_CELL_LIMIT ?= 40000
+PNR_PARAMS_tnb_ord ?= P_HDR_DEPTH 16 NP_DEPTH 16 CPL_DEPTH 32 ARRIVAL_W 6
+# Eight tags are the fewest that tnb_npt takes. Its completion datapath does not shrink with the
+# tags, and keeps the unit past the limit even there.
+PNR_PARAMS_tnb_npt ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
+# The last flow stage of make pnr-unit-<unit> (cts to read the insertion delay only)
+PNR_STAGE ?= finish
 
-.PHONY: synth pnr pnr-report pnr-timing syn-flow-check
+.PHONY: synth pnr pnr-report pnr-timing pnr-latency syn-flow-check
 
 syn-flow-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -63,6 +69,19 @@ pnr-timing: syn-flow-check
 	    || { echo "pnr-timing $$design: FAILED ($(SYN_DIR)/pnr_timing_$$design.log)"; exit 1; }; \
 	done
 
+# Clock tree insertion delay of each unit after its clock tree synthesis, at both corners,
+# which sets the latency of the port clock in the SDC
+pnr-latency: syn-flow-check
+	@status=0; \
+	for design in $(PNR_DESIGNS); do \
+	  file=$(SYN_DIR)/pnr_latency_$$design.txt; rm -f $$file; \
+	  TNB_LATENCY_FILE=$$file $(call PNR_FLOW,$$design) run RUN_SCRIPT=$(abspath syn/pnr_latency.tcl) \
+	    RUN_LOG_NAME_STEM=tnb_pnr_latency > $(SYN_DIR)/pnr_latency_$$design.log 2>&1 \
+	    && cat $$file \
+	    || { echo "pnr-latency $$design: FAILED ($(SYN_DIR)/pnr_latency_$$design.log)"; status=1; }; \
+	done; \
+	exit $$status
+
 # The reset is cut in the synthesis SDC because its net is unbuffered until placement. The
 # cut is lifted in the floorplan SDC, which every later stage reads, so the reset is timed
 # from placement on.
@@ -85,7 +104,7 @@ pnr-unit-%: syn-flow-check | $(SYN_DIR)
 	  || { echo "pnr $*: floorplan FAILED ($$log)"; exit 1; }; \
 	sdc=$(SYN_DIR)/results/asap7/$*/base/2_floorplan.sdc; \
 	grep -qxF '$(PNR_LIFT)' $$sdc || echo '$(PNR_LIFT)' >> $$sdc; \
-	$(call PNR_FLOW,$*) finish >> $$log 2>&1 \
+	$(call PNR_FLOW,$*) $(PNR_STAGE) >> $$log 2>&1 \
 	  || { echo "pnr $*: FAILED ($$log)"; exit 1; }
 
 # TIMING SCRIPT
@@ -220,11 +239,52 @@ puts $handle [format "worst slack %.1f ps, total negative slack %.1f ps" $worst_
 puts $handle "registers without a name, attributed by fanout: [llength $unnamed]"
 close $handle
 
+# INPUT PORT PATHS
+# The worst path from an input port by slack, and the deepest among the worst path of every
+# endpoint that an input reaches, both with their cell count
+proc path_cells {path} {
+  set ends [list [cell_name [get_property $path startpoint]] [cell_name [get_property $path endpoint]] ""]
+  set logic {}
+  foreach point [get_property $path points] {
+    set cell [cell_name [get_property $point pin]]
+    if {[lsearch -exact $ends $cell] < 0} {
+      lappend logic $cell
+    }
+  }
+  return [llength [lsort -unique $logic]]
+}
+set input_paths [find_timing_paths -corner $corner -path_delay max -from [all_inputs -no_clocks] \
+                   -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+if {[llength $input_paths] == 0} {
+  error "no path from an input port"
+}
+set worst_input [lindex $input_paths 0]
+set deepest_input $worst_input
+set deepest_cells [path_cells $worst_input]
+foreach path $input_paths {
+  set count [path_cells $path]
+  if {$count > $deepest_cells} {
+    set deepest_input $path
+    set deepest_cells $count
+  }
+}
+set handle [open $summary_file a]
+foreach {label path} [list "worst input path" $worst_input "deepest input path" $deepest_input] {
+  puts $handle [format "%s: %.1f ps, %d cells, %s -> %s (of %d endpoints from inputs)" $label \
+                  [get_property $path slack] [path_cells $path] [get_full_name [get_property $path startpoint]] \
+                  [get_full_name [get_property $path endpoint]] [llength $input_paths]]
+}
+close $handle
+
 # PATHS BY UNIT
 report_checks -corner $corner -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end > $report
 report_checks -corner $corner -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report
+report_checks -corner $corner -path_delay max -from [all_inputs -no_clocks] -group_path_count 1 \
+  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report
+report_checks -corner $corner -path_delay max -to [get_property $deepest_input endpoint] \
+  -from [get_property $deepest_input startpoint] -digits 1 >> $report
 
 # CHECKS
 set handle [open $report a]
