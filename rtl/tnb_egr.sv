@@ -478,11 +478,12 @@ module tnb_egr
   end
 
   // CHOSEN TLP DROPPED ON A STALL
-  // A read piece, local completion or error message discarded on a stall never starts, so its
-  // start is reported once after the event, in a cycle without a real start. This runs the tag
-  // timer of the read and takes the completion or message out of the counts the configuration
-  // space keeps of TLPs granted and not started. Forwarded completions and MSI-X writes need none,
-  // because the failed side's emission and message block drop theirs at the event.
+  // A read piece, local completion, error message or forwarded completion discarded on a stall
+  // never starts, so its start is reported once after the event, in a cycle without a real start.
+  // This runs the tag timer of the read and takes the TLP out of the counts its source keeps of
+  // TLPs granted and not started. The emission keeps its chosen completions past the event,
+  // because those ahead of the dropped one still start. MSI-X writes need none, because the
+  // message block drops its own at the event.
   logic                stall_hold_r;  // the TLP on the port at a stall has not ended
   logic                chosen_dropped;
   logic                owed_start;
@@ -495,7 +496,8 @@ module tnb_egr
   assign chosen_dropped = stall_fail && tx_chosen_dropped;
   assign owed_start = chosen_dropped && ((tx_chosen_source == SOURCE_W'(SRC_READ)) ||
       (tx_chosen_source == SOURCE_W'(SRC_COMPLETION)) ||
-      (tx_chosen_source == SOURCE_W'(SRC_MESSAGE)));
+      (tx_chosen_source == SOURCE_W'(SRC_MESSAGE)) ||
+      (tx_chosen_source == SOURCE_W'(SRC_FORWARDED)));
   assign owed_nxt = (owed_r && started) || owed_start;
   assign owed_now = owed_r && !started;
 
@@ -531,7 +533,8 @@ module tnb_egr
   assign o_np_started = (started && (started_source == SOURCE_W'(SRC_READ))) ||
       (owed_now && (owed_source_r == SOURCE_W'(SRC_READ)));
   assign o_np_started_tag = started ? o_tx_tdata[TAG_LSB+:TAG_W] : chosen_tag_r;
-  assign o_fcpl_started = started && (started_source == SOURCE_W'(SRC_FORWARDED));
+  assign o_fcpl_started = (started && (started_source == SOURCE_W'(SRC_FORWARDED))) ||
+      (owed_now && (owed_source_r == SOURCE_W'(SRC_FORWARDED)));
   assign o_fcpl_chosen = grant[SRC_FORWARDED];
   assign o_msg_chosen = grant[SRC_MESSAGE];
   assign o_msg_started = (started && (started_source == SOURCE_W'(SRC_MESSAGE))) ||
@@ -622,7 +625,8 @@ module tnb_egr
       o_np_started && started |-> sva_read && o_tx_tdata[TAG_LSB+TAG_W+:8-TAG_W] == '0);
 
   a_fcpl_started_is_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_started |-> sva_completion);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fcpl_started && started |-> sva_completion);
 
   a_msg_started_is_message :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

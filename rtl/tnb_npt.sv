@@ -126,11 +126,6 @@ module tnb_npt
   logic                      emit_idle;
   logic                      idle_r;
 
-  // The requester side's link state does not change what happens to its reads
-  logic                      unused_link;
-
-  assign unused_link = i_near_link;
-
   tnb_npt_tags #(
       .TAGS      (TAGS),
       .TAG_W     (TAG_W),
@@ -232,6 +227,7 @@ module tnb_npt
       .i_read_gen          (read_gen),
       .i_event_near        (i_event && i_near_fail),
       .i_event_far         (i_event && i_far_fail),
+      .i_event_cut         (i_event && i_near_link),
       .o_take              (take),
       .o_take_tag          (take_tag),
       .o_commit            (commit),

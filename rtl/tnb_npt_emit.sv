@@ -30,6 +30,7 @@ module tnb_npt_emit
     input logic [TAGS-1:0] i_read_gen,
     input logic i_event_near,  // requester side failed
     input logic i_event_far,  // completer side failed, generations move
+    input logic i_event_cut,  // requester side failed by link
     output logic o_take,  // answer taken for the read
     output logic [TAG_W-1:0] o_take_tag,
     output logic o_commit,  // first completion chosen, answer kind fixed
@@ -656,6 +657,7 @@ module tnb_npt_emit
       .i_read_stranded     (i_read_stranded),
       .i_discard           (discard_r),
       .i_event_near        (i_event_near),
+      .i_event_cut         (i_event_cut),
       .o_ring_empty        (ring_empty),
       .o_commit            (o_commit),
       .o_commit_tag        (o_commit_tag),

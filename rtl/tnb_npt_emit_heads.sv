@@ -47,6 +47,7 @@ module tnb_npt_emit_heads
     input logic [TAGS-1:0] i_read_stranded,
     input logic i_discard,  // requester side failed, emission draining
     input logic i_event_near,
+    input logic i_event_cut,  // requester side failed by link, its TX drops every chosen TLP
     output logic o_ring_empty,
     output logic o_commit,  // first completion of a read chosen by the egress
     output logic [TAG_W-1:0] o_commit_tag,
@@ -60,7 +61,8 @@ module tnb_npt_emit_heads
 
   localparam int PTR_W = RING_W + 1;
   // At most three headers are chosen and not started: the one chosen to follow and two in the TX
-  // register slice. The flop FIFO needs a power of two.
+  // register slice. The flop FIFO needs a power of two. They are kept when the requester side
+  // fails, because a held TX still sends them, and only a failure by link drops them.
   localparam int CHOSEN_DEPTH = 4;
   localparam int CHOSEN_COUNT_W = $clog2(CHOSEN_DEPTH + 1);
 
@@ -104,6 +106,7 @@ module tnb_npt_emit_heads
   logic [CHOSEN_COUNT_W-1:0] chosen_count;
   logic [CHOSEN_COUNT_W-1:0] chosen_free;
   logic chosen_pop;
+  logic chosen_cut_r;
   out_t start_entry;
 
   assign pop_entry = '{
@@ -115,7 +118,7 @@ module tnb_npt_emit_heads
       };
   assign chosen_head = out_t'(chosen_data);
   assign staged_pop = staged_head_valid_r && (i_fcpl_chosen || recall_r || i_discard);
-  assign chosen_pop = chosen_valid && (i_fcpl_started || i_discard);
+  assign chosen_pop = chosen_valid && (i_fcpl_started || chosen_cut_r);
   assign start_entry = chosen_head;
 
   // The generation of a started header is not needed, because a recalled header never starts
@@ -154,10 +157,12 @@ module tnb_npt_emit_heads
       staged_head_valid_r  <= 1'b0;
       staged_spare_valid_r <= 1'b0;
       recall_r             <= 1'b0;
+      chosen_cut_r         <= 1'b0;
     end else begin
       staged_head_valid_r  <= staged_head_valid_nxt;
       staged_spare_valid_r <= staged_spare_valid_nxt;
       recall_r             <= recall_nxt;
+      chosen_cut_r         <= i_event_cut || (chosen_cut_r && chosen_valid);
     end
   end
 
@@ -407,6 +412,9 @@ module tnb_npt_emit_heads
 
   a_chosen_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_count <= CHOSEN_COUNT_W'(3));
+
+  a_no_choice_while_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_cut_r |-> !i_fcpl_chosen);
 
   // Ring order and flags
   a_answer_start_in_ring :

@@ -220,9 +220,7 @@ async def test_flr_queue_past_the_grants(dut):
     await queue_sweep(dut, "flr_queue_cinnabar", LONG_ROUNDS)
 
 
-# Skipped in the full run because an RTL assertion stops the simulation in it (dv/known_issues.txt), which would
-# leave the other tests of the module without a result. It runs when named with TESTCASE.
-@cocotb.test(skip=True)
+@cocotb.test()
 @with_context
 async def test_flr_queue_fixed_queues(dut):
     """The short queues of all three kinds with nothing sent after the planned requests."""
