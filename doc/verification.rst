@@ -335,6 +335,45 @@ The long runs below were made on commit 86bc774 with ``make test MODULE=test_rea
 
 The 50,000 us test has no result yet. Its first run, started with the 5,000 us test, had not finished after 37 minutes when this was written. With the bridge clocked alone a cycle took 0.52 ms here. About half of that is spent in the bound property module of ``tnb_npt_tags`` (``tnb_npt_tags_props``), because Verilator rebuilds the 256-bit stream of ``read_state_r`` for each of the 128 tags in its unpacking loop every cycle. At this rate the 50,000 us test takes about 4.7 hours.
 
+Completion behind a burst of timeouts (``test_read_stamp_wait.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests look for a completion that waits so long behind synthesized answers that its arrival stamp falls more than half the stamp ring behind the retired writes. Host X fills all 128 tags with reads through window 0 at ``CPL_TIMEOUT`` = 1 us in Completer Abort mode. The far completer drops every piece but the last (tag 127), whose completion it holds until a set number of cycles after the first synthesized answer has started on TX X. Host Y then sends one-beat writes of 4 to 64 bytes back to back on the RX stream of that completion, and nothing is sent after them. TX backpressure and RX gaps are off, so that the writes arrive back to back.
+
+Pieces of one-piece reads leave TX Y about every 4 cycles, so at most 18 of them time out on one wheel step. The split variants use three 4 KB reads and one of 3,968 bytes at far MRRS 128, which puts 64 pieces on one wheel step.
+
+We check that every read gets exactly one answer (one Cpl with CA for a timed-out read, the far data for the answered one), counted on TX X as well as by the scoreboard. The answered read's completion may wait behind writes received before it and be delayed by later ones. It must start on TX X within 2,000 cycles of the last of these: the last write of the run started, the last synthesized answer started, and the completion credit returned. Where completion credit on TX X is held, the scoreboard's check of each synthesized answer against its timeout window is waived, because the specification bounds that answer only while TX X has credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - case
+   * - ``test_stamp_wait_40_writes``, ``test_stamp_wait_70_writes``, ``test_stamp_wait_100_writes``
+     - one-piece reads, completion released at the first synthesized answer, 40, 70 or 100 writes behind it
+   * - ``test_stamp_wait_100_writes_late_in_timeouts``
+     - the same with 100 writes, released 400 cycles later, near the last wheel step
+   * - ``test_stamp_wait_100_writes_side_b``
+     - host B reads, released after 40 cycles, 100 writes from host A
+   * - ``test_stamp_wait_split_100_writes``, ``test_stamp_wait_split_70_writes_between_steps``
+     - split reads, released at the first wheel step with 100 writes, or 60 cycles later with 70 writes
+   * - ``test_stamp_wait_credit_held_70_writes_side_b``, ``test_stamp_wait_credit_held_100_writes``
+     - completion credit of TX X held from the last piece until 32 cycles after the last write, completion released 100 cycles after the first synthesized answer, so every write passes it
+   * - ``test_stamp_wait_writes_stop_nothing_after``
+     - the 100-write credit case, watched for 30,000 cycles if the answer does not come
+   * - ``test_stamp_wait_64_writes``, ``test_stamp_wait_70_writes_mid_timeouts``, ``test_stamp_wait_credit_held_64_writes``
+     - 64 writes, 70 writes released 200 cycles after the first answer, and 64 writes with the credit held. Marked skip and run only when named, because each stops on an ordering assertion
+
+With ``make test MODULE=test_read_stamp_wait`` the ten tests pass. The answered read started 23 or 24 cycles after its completion had been taken on RX Y, after 6 of the later writes. With the credit held it started 31 to 33 cycles after the credit returned, after all 70 or 100 writes had passed it. The suspected hold was not seen at these sizes.
+
+The three skipped tests stop on assertions of the ordering properties in ``u_ord_ba``, which are listed in ``dv/known_issues.txt``:
+
+- ``test_stamp_wait_64_writes`` (cycle 1236) and ``test_stamp_wait_credit_held_64_writes`` (cycle 1308) fail ``a_inputs_legal`` of the completion queue. A synthesized answer carrying the bypass bit and stamp 0 is pushed while the retire pointer stands exactly 64 numbers from that stamp.
+- ``test_stamp_wait_70_writes_mid_timeouts`` (cycle 1254) fails ``a_stamps_legal``. The answered read's completion, without the bypass bit, reaches ``tnb_ord`` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes, after waiting behind synthesized answers in the descriptor pick.
+
+The same three cases were run on a build without the bound properties (``SIM_PROPS=`` with a separate ``BUILD``), outside CI. There every read got one answer and the scoreboard was clean. In the 70-write case the answer started 67 cycles after its completion, after 19 of the later writes, which is the start of the suspected hold and well short of 64 numbers.
+
 Grant budget (``test_read_budget.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -561,6 +600,8 @@ The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a l
 
 The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). Containment comes before the window checks, so while contained a window request is dropped or answered even if its segment is invalid, its Requester ID misses or the far side's Bus Master Enable is clear. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
 
+The model decides most TLPs when they take their place on the RX stream, but a far completion only in the cycle RX takes its header, from the state of that cycle. The far memory keeps its completions across an FLR, and the bridge takes them after the function reset, when a completion longer than the reset Max_Payload_Size of 128 bytes is malformed (cause 1, Fatal Error Detected) and never reaches the tag tracker. TLPs queued behind such a completion wait for it, so the model still decides in RX order. A completion whose header RX takes in the three cycles after an FLR input rises or an Initiate FLR completion starts may still be in the receive pipeline when the function reset begins, and the model takes it as discarded without a log. A completion dropped before the tag tracker is not sent again by the far memory, so its piece is left to time out. After an FLR the read of that piece has already had its synthesized response at the event, so nothing more is sent to its host, and the tag stays held until the timeout and quarantine of the piece end. For a piece of a read that has ended the Requester ID of the completion is not checked.
+
 Requests taken behind an Initiate FLR write are decided when they take their place on the stream, like any other TLP, from the state before the reset. At the event the model holds their completions through the reset:
 
 - a configuration request is completed exactly once, after the reset has ended, with the Completer ID from before it. A configuration read may return the register as it was before the reset or as the reset left it;
@@ -595,7 +636,7 @@ The egress stall event has no input at the ports. It comes between ``STALL_TIMEO
    * - ``test_link_down_each_side_mid_traffic_then_rearm``
      - link down of A, then of B, with writes and reads from both hosts and the failed RX inside a TLP. Every read of the live side answered within 1,000 cycles with data or a CA, the failed side's reads never answered, ``CONT_STATUS``, ``CONT_CAUSE`` from both sides, a posted write presented in the cycle the link returns refused with cause 4, re-enumeration, ``CONT_DROPPED`` against the writes lost, re-arm from both sides in both orders, and traffic after it against the model
    * - ``test_hot_reset_and_flr_each_side_mid_traffic``
-     - the same for a hot reset and an FLR of each side alone, with side B in all-ones mode
+     - the same for a hot reset and an FLR of each side alone, with side B in all-ones mode. A far completion kept across the FLR and longer than 128 bytes is logged as malformed after the reset, so the first cause logged after it may be 1 instead of the 4 of the write in the first cycle
    * - ``test_link_down_in_split_read_partly_issued``
      - a 4 KB read in eight pieces with three issued (far NP credit 3, held), two 64-byte completions back for each. The far link drops: one all-ones answer. The requester's link drops: no answer, and the far completions that follow dropped without a log or count. After each re-arm a read reusing the tag gets its own data
    * - ``test_containment_bound_all_tags_and_budget``
@@ -774,7 +815,7 @@ The scoreboard judges every answer against the model. The test also checks that 
    * - ``test_flr_queue_local_requests``
      - configuration and BAR0 reads only: four short rounds per side (write at the head, in the middle and at the tail, TX held 0 to 60 cycles), then forty reads behind the write on each side with TX held 20 or 120 cycles, past the 32 grants
    * - ``test_flr_queue_with_live_traffic``
-     - the short rounds with window reads among the requests, while the other host sends window writes and reads toward the side that resets. Known issue, see ``dv/known_issues.txt``
+     - the short rounds with window reads among the requests, while the other host sends window writes and reads toward the side that resets. Far completions of pieces sent before the reset reach RX after it and are logged as malformed where they are longer than 128 bytes. Known issue: a third piece of a split read from before the event starts on the failed side's TX where one may follow, see ``dv/known_issues.txt``
    * - ``test_flr_queue_with_window_reads``
      - the short rounds with window reads among the requests
    * - ``test_flr_queue_past_the_grants``

@@ -108,6 +108,9 @@ class Controller:
         self.pending_np = deque()
         self.rx_waiting = deque()  # TLPs queued on the source whose first beat has not gone yet
         self.rx_granted = deque()  # for each of them, whether it was sent on a grant
+        self.rx_items = deque()  # for each of them, its RxItem when the model has not decided it yet
+        self.undecided = deque()  # RxItems in RX order from the first completion not yet taken
+        self.reset_begins = None  # (first, last) cycle a function reset of this side may begin in
         self.rx_sampled = None  # last cycle whose RX edge has been sampled
         self.take_back_due = False
         self.rx_in_tlp = False
@@ -192,15 +195,18 @@ class Controller:
         source.queue_occupancy_frames = 0
         start = max(0, len(self.rx_waiting) - len(queued))
         waiting = list(self.rx_waiting)[start:]
+        items = list(self.rx_items)[start:]
         self.rx_waiting = deque(list(self.rx_waiting)[:start])
         self.rx_granted = deque(list(self.rx_granted)[:start])
+        self.rx_items = deque(list(self.rx_items)[:start])
         for index, frame in enumerate(queued):
             tlp = waiting[index] if index < len(waiting) else None
             if needs_grant(frame):
                 self.withdraw(tlp)
                 frame.handle_tx_complete()
             else:
-                self.queue_rx(frame, tlp)
+                self.queue_rx(frame, tlp, items[index] if index < len(items) else None)
+        self.prune_undecided()
         # The port can be judged only once this edge's RX handshake has been sampled, or a header taken at it
         # would be cut from its payload.
         if self.rx_sampled == self.env.cycle:
@@ -215,6 +221,8 @@ class Controller:
         self.source.assert_reset(True)
         self.source.assert_reset(False)
         self.rx_granted.popleft()
+        self.rx_items.popleft()
+        self.prune_undecided()
         self.withdraw(self.rx_waiting.popleft())
 
     def withdraw(self, tlp):
@@ -250,14 +258,18 @@ class Controller:
             self.rx_current = None
         # a one-beat TLP already on the port stays there, unless forget_grants took it back
         head = max(0, len(waiting) - len(queued))
+        items = list(self.rx_items)
         self.rx_waiting = deque(waiting[:head])
         self.rx_granted = deque(list(self.rx_granted)[:head])
+        self.rx_items = deque(items[:head])
         self.pending_np.clear()
-        for frame, tlp in zip(queued, waiting[len(waiting) - len(queued):]):
+        tail = len(waiting) - len(queued)
+        for frame, tlp, item in zip(queued, waiting[tail:], items[tail:]):
             if keep_in_flight and tlp is not None and tlp.is_completion():
-                self.queue_rx(frame, tlp)
+                self.queue_rx(frame, tlp, item)
             else:
                 frame.handle_tx_complete()
+        self.prune_undecided()
 
     def cut_tx(self):
         """The link went down: the TLP in flight on TX is discarded and so is anything taken until it is up."""
@@ -291,10 +303,45 @@ class Controller:
                 self.returns.append((self.env.cycle + self.return_delay[1], kind_name, needed))
 
     # RX
-    def queue_rx(self, frame, tlp):
+    def queue_rx(self, frame, tlp, item=None):
         self.rx_waiting.append(tlp)
         self.rx_granted.append(needs_grant(frame))
+        self.rx_items.append(item)
         self.source.send_nowait(frame)
+
+    # DECISIONS AT RX
+    def defer(self, item):
+        """A far completion is decided when RX takes its header, and TLPs queued behind it wait for that."""
+        if self.undecided or item.fmt_type in COMPLETION_TYPES:
+            self.undecided.append(item)
+            return True
+        return False
+
+    def prune_undecided(self):
+        queued = {id(item) for item in self.rx_items if item is not None}
+        self.undecided = deque(item for item in self.undecided if id(item) in queued)
+
+    def decide_taken(self, item, cycle):
+        """RX took the header of item: it is decided now, and so are the requests behind it up to the next
+        completion, which were held back only to keep the model in RX order."""
+        if not self.undecided or self.undecided[0] is not item:
+            return
+        self.undecided.popleft()
+        model = self.env.model
+        window = self.reset_begins
+        if window is not None and window[0] <= cycle <= window[1] and item.fmt_type in COMPLETION_TYPES:
+            # Taken as the function reset begins, so it is still in the receive pipeline and is discarded.
+            model.lost_completion(model.sides[self.name], item)
+        else:
+            self.expect(model.receive(self.name, item), item)
+        while self.undecided and self.undecided[0].fmt_type not in COMPLETION_TYPES:
+            later = self.undecided.popleft()
+            self.expect(model.receive(self.name, later), later)
+
+    def expect(self, outcome, item):
+        outcome.rx_tlp = item.tlp
+        outcome.source = self.name
+        self.env.scoreboard.expect(self.name, outcome)
 
     def rx_idle(self):
         return not self.pending_np and not self.rx_waiting and self.source.empty() and not self.source.active
@@ -318,11 +365,14 @@ class Controller:
                 tlp = self.rx_waiting.popleft() if self.rx_waiting else None
                 if self.rx_granted:
                     self.rx_granted.popleft()
+                item = self.rx_items.popleft() if self.rx_items else None
                 self.rx_log.append((cycle, tlp))
                 self.rx_current = tlp
                 self.rx_beats = 0
                 if tlp is not None:
                     tlp.rx_cycle = cycle
+                if item is not None:
+                    self.decide_taken(item, cycle)
             self.rx_beats += 1
             self.rx_in_tlp = self.rx_bus.tlast.value.binstr != "1"
             if not self.rx_in_tlp and self.rx_current is not None:

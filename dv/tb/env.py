@@ -12,11 +12,11 @@ from .host import Host
 from .memory import FarMemory
 from .model import (
     CONT_ARM, EVENT_FLR, EVENT_HOT_RESET, EVENT_INITIATE_FLR, EVENT_LINK_DOWN, EVENT_STALL, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, CONT_ALL_ONES,
-    DEVCTL_EXT_TAG, DEVCTL_MPS_SHIFT, DEVCTL_MRRS_SHIFT, DEVCTL_NO_SNOOP, DEVCTL_RELAXED, MASK64, Model,
+    DEVCTL_EXT_TAG, DEVCTL_MPS_SHIFT, DEVCTL_MRRS_SHIFT, DEVCTL_NO_SNOOP, DEVCTL_RELAXED, MASK64, Model, Outcome,
     REG_CONT_CTRL, REG_CONT_STATUS, STATUS_CONTAINED, REG_CPL_TIMEOUT, REG_RID_CTRL, REG_RID_ENTRY, REG_SEG_TABLE, RID_VALID, SEG_BASE_LOW, SEG_SHIFTS,
     SEG_VALID,
 )
-from .scoreboard import Scoreboard
+from .scoreboard import EVENT_LATENCY, Scoreboard
 
 CLOCK_PS = 1740  # 575 MHz rounded to an even number of picoseconds
 SETTLE_CYCLES = 48
@@ -136,7 +136,11 @@ class Env:
         self.dispatch(ctrl, frame, item)
 
     def dispatch(self, ctrl, frame, item):
-        """The TLP takes its place on the RX stream, so the model decodes it now."""
+        """The TLP takes its place on the RX stream, so the model decodes it now, or once RX takes the far
+        completion ahead of it."""
+        if ctrl.defer(item):
+            ctrl.queue_rx(frame, item.tlp, item)
+            return Outcome(action="deferred")
         outcome = self.model.receive(ctrl.name, item)
         outcome.rx_tlp = item.tlp
         outcome.source = ctrl.name
@@ -181,6 +185,7 @@ class Env:
             side.ctrl.drive(port, value)
             self.failed[side.name].add(code)
             side.ctrl.forget_grants()
+            side.ctrl.reset_begins = (self.cycle + 1, self.cycle + 1 + EVENT_LATENCY)
             cut = code in (EVENT_LINK_DOWN, EVENT_HOT_RESET)
             side.ctrl.abandon(keep_in_flight=not cut)
             if cut:
@@ -204,6 +209,7 @@ class Env:
         """The completion of a write of Initiate FLR has started on TX, so the side's function reset begins."""
         side = self.side(name)
         side.ctrl.forget_grants()
+        side.ctrl.reset_begins = (cycle + 1, cycle + 1 + EVENT_LATENCY)
         self.model.cont.set_in_reset(name, True)
         self.contain({name: EVENT_INITIATE_FLR}, latest=cycle)
         cocotb.start_soon(self.end_initiated_reset(name))

@@ -1000,8 +1000,11 @@ class Model:
         if item.fmt == 0x4:
             return refuse(CAUSE_UNSUPPORTED, "silent")
         if item.fmt_type not in SUPPORTED_TYPES or self.malformed(side, item):
-            if item.fmt_type in COMPLETION_TYPES and item.fmt_type in SUPPORTED_TYPES and self.beats_only(side, item):
-                self.malformed_completion(side, item)
+            if item.fmt_type in COMPLETION_TYPES and item.fmt_type in SUPPORTED_TYPES:
+                if self.beats_only(side, item):
+                    self.malformed_completion(side, item)
+                else:
+                    self.lost_completion(side, item)
             return refuse(CAUSE_MALFORMED, "silent")
         if item.fmt_type in UNSUPPORTED_TYPES or (item.at and item.fmt_type in MEMORY_READS | MEMORY_WRITES):
             return refuse(CAUSE_UNSUPPORTED)
@@ -1517,10 +1520,10 @@ class Model:
         piece = self.tags[side.name].get(item.completion_tag)
         if piece is None:
             return None
-        # A piece of an ended read may have left before a function reset changed the side's ID, so its
-        # completion is matched by the ID the piece was sent with.
-        wanted = piece.requester_id if piece.event_held or piece.read.ended else int(side.pcie_id)
-        if item.completion_requester_id != wanted:
+        # The ID is not checked for a piece of an ended read, because a function reset may have changed the
+        # side's ID since the piece left.
+        ended = piece.event_held or piece.read.ended
+        if not ended and item.completion_requester_id != int(side.pcie_id):
             return None
         self.settle_timeout(piece.read)
         return piece
@@ -1568,6 +1571,13 @@ class Model:
             return
         piece.state = "dead"
         self.abandon(piece)
+
+    def lost_completion(self, side, item):
+        """A completion dropped before the tag tracker, malformed by its header or discarded by a function reset.
+        The far side will not send it again, so the piece it names now waits for its timeout."""
+        piece = self.matched_piece(side, item)
+        if piece is not None and piece.state in ("issued", "orphan") and self.completion_check(piece, item) is not None:
+            self.abandon(piece)
 
     def end_with_error(self, piece, status, outcome):
         read = piece.read

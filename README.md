@@ -51,9 +51,9 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,271 of 3,281) and 99.4 % of branches (1,250 of 1,258) over `rtl/`, all 42 cover points hit | `make test coverage` (doc/verification.rst, Coverage) |
-| synthesis on ASAP7 at 575 MHz, slow corner, before placement (commit 86f9994, see doc/synthesis.rst) | 662,088 cells with 42 macros, 138,354 µm², worst setup slack +175.8 ps, no failing endpoint | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the RTL of commit 4afeb6f, before the TX register slice and the held configuration requests: `tnb_rx` and `tnb_cont` meet all of them (worst setup +346.0 and +907.0 ps at WC, worst hold +25.7 and +4.1 ps at BC, no violation). The other units have no finished layout (see Known issues) | `make pnr`, `make pnr-report` |
-| a netlist started from X leaves reset with every control output known | the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement (commit 86f9994, see doc/synthesis.rst) | 662,088 cells with 42 macros, 138,354 µm², worst setup slack +175.8 ps, no failing endpoint, with the port delays of the previous SDC on the ideal clock edge | `make synth` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | no unit has a finished layout under the current SDC, whose port delays refer to the virtual clock `port_clk` with a latency of 73.3 to 324.5 ps (doc/synthesis.rst, Constraints). Under the previous SDC, on the RTL of commit 4afeb6f, `tnb_rx` and `tnb_cont` met all of them (see Known issues) | `make pnr`, `make pnr-report` |
+| a netlist started from X leaves reset with every control output known | on the RTL of commit 4afeb6f, the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -96,9 +96,9 @@ make -k lint elab formal mutants test coverage
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- `make pnr` lays out only units of at most 40,000 cells after synthesis. `tnb_ord` (65,914 cells) and `tnb_npt` (167,804) keep their sizes in package constants, so no reduced size can be set for them, and `make pnr` fails for both (doc/synthesis.rst, Sizes of the units).
-- Of the six units within the limit only `tnb_rx` and `tnb_cont` have finished layout figures. `tnb_xlat`, `tnb_cfg` and `tnb_egr` were stopped in detailed routing to keep the runs within their share of the machine's memory, and `tnb_msg` has not been laid out with the current flow. These units have no router violation count and no sign-off timing, only the flow's figures after global routing (doc/synthesis.rst, Layout results).
-- Every path from an input port into a flop needs hold padding, because the SDC gives the ports a minimum delay of 0 against the ideal clock edge while the clock trees of the units add 150 to 230 ps at the slow corner. Hold repair after clock tree synthesis adds 1 % (`tnb_xlat`) to 31 % (`tnb_cont`) to a unit's area, and the buffers sit on some setup paths too (after global routing the worst setup path of `tnb_egr`, +6.1 ps, crosses five of them, about 480 ps, and that of `tnb_cfg`, +18.9 ps, crosses fifteen). The flow's limit of 20 % added buffers had to be raised, and `tnb_egr` also needs the platform's hold cells (doc/synthesis.rst, Layout).
+- `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes of `PNR_PARAMS_tnb_ord` and `PNR_PARAMS_tnb_npt` in `syn/synth.mk` (eight tags for `tnb_npt`). Their layouts have not finished, and their clock tree insertion delays are not part of the latency range of `port_clk`.
+- No unit has finished layout figures under the current SDC. The latency range of `port_clk` was read from clock tree synthesis runs of the six other units on commit 86bc774, and the layouts with that range, from clock tree synthesis on, had not finished when this was written (doc/synthesis.rst, Layout results).
+- The latency range of `port_clk` spans both corners, from 73.3 ps (the earliest sink of `tnb_cont` at BC) to 324.5 ps (the latest of `tnb_cfg` at WC), because OpenSTA takes no corner for a clock latency and the flow reads one SDC for both corners. A port path whose flop in the bridge has a short clock tree still needs up to 251 ps of hold padding. In the clock tree synthesis stage of `make pnr-unit-tnb_rx` with this range, hold repair grew the unit's area by 64 %, and in that of `tnb_xlat` it left -73 ps on `o_table_hit[1]`, which the repair after global routing met. The flow's limit of 20 % added buffers stays raised to 100 %, because `tnb_cont` needs more: its outputs come straight from flops on a clock tree of 73 to 81 ps at BC, and with a provisional range of 150 to 230 ps it stopped at the limit with 337 buffers and -91.6 ps of hold. The platform's hold cells are no longer allowed, and whether `tnb_egr` meets hold without them is not known yet (doc/synthesis.rst, Layout).
 - The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE` on the build of `FREE_CLOCK=1`, whose wrapper clocks the bridge alone through the idle waits (doc/verification.rst, Long completion timeouts). It has no recorded result yet: the run started outside CI on commit 86bc774 had not finished after 37 minutes when this was written, and at the 0.52 ms per cycle measured at 5,000 us its 32.3 million cycles take about 4.7 hours. The longest window that has finished at the top level is 5,000 us (`test_timeout_window_5000_us_both_modes`, passed, 3,234,755 cycles in 28 minutes). The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). At the top level only a change between two values is tested, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value on the timer wheel alone.
@@ -107,7 +107,9 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
 - The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and under stamp windows for reads and for completions without the bypass bit. rx is proved to stamp reads and completion parts with exactly the count of writes it has numbered, which settles the read window, but the completion window is checked through rx and the tag tracker only to depth 18 at 4 tags (bounded), and the room in the queues and the other input rules of the ordering proof are asserted in simulation only. Reading the RTL shows that the completion window can be broken. A whole read waits behind every lower head tag in the descriptor pick, so a burst of timeouts can hold its descriptor while writes arrive on the same RX stream, and after more than about 120 expiries its stamp can fall more than 64 numbers behind, where `tnb_ord` reads it as ahead and holds the completion until further writes retire. This was not run. That a first piece is issued only on a tag whose read is free is proved at 4 tags only, at 128 tags one answer per read is proved given that rule and checked without it to depth 10 (bounded), and the rules of the egress, the buffer and the emission that these proofs assume are asserted in simulation only. The egress TX order and framing are checked to depth 13 and the receive outcomes to depth 18 (bounded), because k-induction fails in its induction step and the invariants it needs were not written. Of the egress only the credit gate and the TX unit are proved, and `tnb_npt_buf` and the emission have no proofs of their own (doc/verification.rst, Formal).
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset and has two failing tests in `dv/known_issues.txt`: with the side's own window reads queued behind the write and its TX held, the assertion `a_started_popped` of `tnb_npt_emit_heads` stops the simulation (that test is marked skip in `make test` and runs when named with `TESTCASE`), and with the other host's traffic on that TX, TLPs from before the event start after it beyond what the scoreboard allows and an ERR_FATAL bit of Device Status is not yet traced.
+- The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset and has one failing test in `dv/known_issues.txt`: with the other host's reads on the TX of the side that resets, a third piece of a split read from before the event starts on that TX after it, where the specification lets only one follow the piece that had begun with `tready` high, and it carries the side's Requester ID from before the reset.
+- The reference model decides a far completion in the cycle RX takes its header, from the state of that cycle, so a completion taken after a function reset of its side is judged with the reset Max_Payload_Size. It cannot see the cycle in which the function reset begins, so it takes a completion whose header RX takes in the three cycles after an FLR input rises or an Initiate Function Level Reset completion starts as discarded in the receive pipeline, and a completion dropped before the tag tracker leaves its piece to time out.
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so in the stall tests a 33rd grant pulse still restarts the count.
-- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994). Input ports still reach deep logic: the link-state inputs reach the dropped-write counter of `tnb_cont` (23 cells, the worst path) and the header room of `tnb_ord`, and `i_b_tx_tready` reaches the header room of `tnb_ord` through the started pulse and the posted retire (23 cells). The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
+- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 19 minutes here (1,127 s for the six checks on commit 62ca6e0), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes. `make formal` alone takes about 6 minutes.
+- `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, but three of its tests stop on ordering assertions and are marked skip (`dv/known_issues.txt`). A synthesized answer pushed while the retire pointer is exactly 64 numbers from its stamp breaks the input rule of `tnb_ord_queue` even though it carries the bypass bit, and a real completion held in the descriptor pick behind synthesized answers reaches `tnb_ord` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes. Run on a build without the bound properties (`SIM_PROPS=`), the three cases answered every read once with a clean scoreboard (doc/verification.rst, Completion behind a burst of timeouts).
