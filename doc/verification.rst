@@ -362,17 +362,18 @@ We check that every read gets exactly one answer (one Cpl with CA for a timed-ou
      - completion credit of TX X held from the last piece until 32 cycles after the last write, completion released 100 cycles after the first synthesized answer, so every write passes it
    * - ``test_stamp_wait_writes_stop_nothing_after``
      - the 100-write credit case, watched for 30,000 cycles if the answer does not come
-   * - ``test_stamp_wait_64_writes``, ``test_stamp_wait_70_writes_mid_timeouts``, ``test_stamp_wait_credit_held_64_writes``
-     - 64 writes, 70 writes released 200 cycles after the first answer, and 64 writes with the credit held. Marked skip and run only when named, because each stops on an ordering assertion
+   * - ``test_stamp_wait_64_writes``, ``test_stamp_wait_credit_held_64_writes``
+     - 64 writes, without and with the credit held, so that a synthesized answer is pushed while the retire pointer stands exactly 64 numbers from its stamp
+   * - ``test_stamp_wait_70_writes_mid_timeouts``
+     - 70 writes, released 200 cycles after the first answer. Marked skip and run only when named, because it stops on an ordering assertion
 
-With ``make test MODULE=test_read_stamp_wait`` the ten tests pass. The answered read started 23 or 24 cycles after its completion had been taken on RX Y, after 6 of the later writes. With the credit held it started 31 to 33 cycles after the credit returned, after all 70 or 100 writes had passed it. The suspected hold was not seen at these sizes.
+With ``make test MODULE=test_read_stamp_wait`` twelve tests pass. The answered read started 23 or 24 cycles after its completion had been taken on RX Y, after 6 of the later writes. With the credit held it started 31 to 33 cycles after the credit returned, after all 70 or 100 writes had passed it. The suspected hold was not seen at these sizes.
 
-The three skipped tests stop on assertions of the ordering properties in ``u_ord_ba``, which are listed in ``dv/known_issues.txt``:
+The two 64-write tests first stopped on ``a_inputs_legal`` of the completion queue (cycles 1236 and 1308), where a synthesized answer carrying the bypass bit and stamp 0 is pushed while the retire pointer stands exactly 64 numbers from that stamp. The queue never compares the stamp of a bypass entry, so the input rule of ``tnb_ord_queue_props`` now leaves it free, and the queue proof passes with the rule so changed. Both tests pass since.
 
-- ``test_stamp_wait_64_writes`` (cycle 1236) and ``test_stamp_wait_credit_held_64_writes`` (cycle 1308) fail ``a_inputs_legal`` of the completion queue. A synthesized answer carrying the bypass bit and stamp 0 is pushed while the retire pointer stands exactly 64 numbers from that stamp.
-- ``test_stamp_wait_70_writes_mid_timeouts`` (cycle 1254) fails ``a_stamps_legal``. The answered read's completion, without the bypass bit, reaches ``tnb_ord`` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes, after waiting behind synthesized answers in the descriptor pick.
+The skipped test stops on an assertion of the ordering properties in ``u_ord_ba``, which is listed in ``dv/known_issues.txt``. ``test_stamp_wait_70_writes_mid_timeouts`` (cycle 1254) fails ``a_stamps_legal``. The answered read's completion, without the bypass bit, reaches ``tnb_ord`` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes, after waiting behind synthesized answers in the descriptor pick.
 
-The same three cases were run on a build without the bound properties (``SIM_PROPS=`` with a separate ``BUILD``), outside CI. There every read got one answer and the scoreboard was clean. In the 70-write case the answer started 67 cycles after its completion, after 19 of the later writes, which is the start of the suspected hold and well short of 64 numbers.
+The same three cases were first run on a build without the bound properties (``SIM_PROPS=`` with a separate ``BUILD``), outside CI. There every read got one answer and the scoreboard was clean. In the 70-write case the answer started 67 cycles after its completion, after 19 of the later writes, which is the start of the suspected hold and well short of 64 numbers.
 
 Grant budget (``test_read_budget.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

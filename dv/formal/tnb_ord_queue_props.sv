@@ -87,13 +87,13 @@ module tnb_ord_queue_props
   // INPUT RULES
   // The retire pointer moves by at most one number a cycle, a pushed stamp is at most 63
   // numbers ahead of it and never more than 63 behind, pushes keep to the depth and pops take
-  // a present head
+  // a present head. The stamp of a bypass entry is never compared, so it may lie anywhere.
   logic [ARRIVAL_W-1:0] retire_move;
   logic                 inputs_legal;
 
   assign retire_move = i_retire_ptr - retire_ptr_r;
   assign inputs_legal = (retire_move <= ARRIVAL_W'(1))
-      && (!i_push || (push_distance != ARRIVAL_W'(HALF)))
+      && (!i_push || i_bypass || (push_distance != ARRIVAL_W'(HALF)))
       && (!i_push || (held != COUNT_W'(DEPTH)) || i_pop) && (!i_pop || i_taken);
 
   // RULES

@@ -402,18 +402,18 @@ async def test_stamp_wait_writes_stop_nothing_after(dut):
     await run_case(dut, "stamp_sanderling", Case("A", 100, 100, credit_held=True, quiet=True))
 
 
-# Skipped in the full run because an ordering assertion stops the simulation in each of them (dv/known_issues.txt),
-# which would leave every other test of the module without a result. They run when named with TESTCASE.
-@cocotb.test(skip=True)
+@cocotb.test()
 async def test_stamp_wait_64_writes(dut):
     await run_case(dut, "stamp_plover", Case("A", 64, 0))
 
 
+@cocotb.test()
+async def test_stamp_wait_credit_held_64_writes(dut):
+    await run_case(dut, "stamp_ruff", Case("A", 64, 100, credit_held=True))
+
+
+# Skipped in the full run because an ordering assertion stops the simulation (dv/known_issues.txt), which would
+# leave every other test of the module without a result. It runs when named with TESTCASE.
 @cocotb.test(skip=True)
 async def test_stamp_wait_70_writes_mid_timeouts(dut):
     await run_case(dut, "stamp_whimbrel", Case("A", 70, 200))
-
-
-@cocotb.test(skip=True)
-async def test_stamp_wait_credit_held_64_writes(dut):
-    await run_case(dut, "stamp_ruff", Case("A", 64, 100, credit_held=True))

@@ -112,4 +112,4 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so in the stall tests a 33rd grant pulse still restarts the count.
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 19 minutes here (1,127 s for the six checks on commit 62ca6e0), inside the half hour that CI aims at with coverage and formal, but the test and mutant stages alone are past ten minutes. `make formal` alone takes about 6 minutes.
-- `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, but three of its tests stop on ordering assertions and are marked skip (`dv/known_issues.txt`). A synthesized answer pushed while the retire pointer is exactly 64 numbers from its stamp breaks the input rule of `tnb_ord_queue` even though it carries the bypass bit, and a real completion held in the descriptor pick behind synthesized answers reaches `tnb_ord` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes. Run on a build without the bound properties (`SIM_PROPS=`), the three cases answered every read once with a clean scoreboard (doc/verification.rst, Completion behind a burst of timeouts).
+- `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, but `test_stamp_wait_70_writes_mid_timeouts` stops on an ordering assertion and is marked skip (`dv/known_issues.txt`). There a real completion held in the descriptor pick behind synthesized answers reaches `tnb_ord` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes, so the proof's premise does not hold in this reachable case. Run on a build without the bound properties (`SIM_PROPS=`), it answered every read once with a clean scoreboard (doc/verification.rst, Completion behind a burst of timeouts).
