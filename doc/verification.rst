@@ -365,13 +365,13 @@ We check that every read gets exactly one answer (one Cpl with CA for a timed-ou
    * - ``test_stamp_wait_64_writes``, ``test_stamp_wait_credit_held_64_writes``
      - 64 writes, without and with the credit held, so that a synthesized answer is pushed while the retire pointer stands exactly 64 numbers from its stamp
    * - ``test_stamp_wait_70_writes_mid_timeouts``
-     - 70 writes, released 200 cycles after the first answer. Marked skip and run only when named, because it stops on an ordering assertion
+     - 70 writes, released 200 cycles after the first answer, so the answered read waits in the descriptor pick behind synthesized answers
 
-With ``make test MODULE=test_read_stamp_wait`` twelve tests pass. The answered read started 23 or 24 cycles after its completion had been taken on RX Y, after 6 of the later writes. With the credit held it started 31 to 33 cycles after the credit returned, after all 70 or 100 writes had passed it. The suspected hold was not seen at these sizes.
+With ``make test MODULE=test_read_stamp_wait`` all thirteen tests pass. The answered read started 23 or 24 cycles after its completion had been taken on RX Y, after 6 of the later writes. With the credit held it started 31 to 33 cycles after the credit returned, after all 70 or 100 writes had passed it. The suspected hold was not seen at these sizes.
 
 The two 64-write tests first stopped on ``a_inputs_legal`` of the completion queue (cycles 1236 and 1308), where a synthesized answer carrying the bypass bit and stamp 0 is pushed while the retire pointer stands exactly 64 numbers from that stamp. The queue never compares the stamp of a bypass entry, so the input rule of ``tnb_ord_queue_props`` now leaves it free, and the queue proof passes with the rule so changed. Both tests pass since.
 
-The skipped test stops on an assertion of the ordering properties in ``u_ord_ba``, which is listed in ``dv/known_issues.txt``. ``test_stamp_wait_70_writes_mid_timeouts`` (cycle 1254) fails ``a_stamps_legal``. The answered read's completion, without the bypass bit, reaches ``tnb_ord`` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof assumes, after waiting behind synthesized answers in the descriptor pick.
+``test_stamp_wait_70_writes_mid_timeouts`` first stopped on ``a_stamps_legal`` of the ordering properties in ``u_ord_ba`` (cycle 1254). The answered read's completion, without the bypass bit, reaches ``tnb_ord`` 6 numbers behind the write numbering, past the lag of 4 that the ordering proof then assumed, after waiting behind synthesized answers in the descriptor pick. A completion may always wait behind later writes, and the queue compares stamps without ambiguity up to half the ring, so the proof now allows a completion stamp to trail the numbering by less than half the ring (63 numbers at the package size) and passes at both reduced sizes with that window. The test passes since.
 
 The same three cases were first run on a build without the bound properties (``SIM_PROPS=`` with a separate ``BUILD``), outside CI. There every read got one answer and the scoreboard was clean. In the 70-write case the answer started 67 cycles after its completion, after 19 of the later writes, which is the start of the suspected hold and well short of 64 numbers.
 
@@ -918,7 +918,7 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - prove, ``abc pdr``
      - passed
      - 13 s
-   * - a completion descriptor without the bypass bit leaves the tag tracker with a stamp at most four numbers behind that count or one ahead of it, the window the ``tnb_ord`` proof assumes
+   * - a completion descriptor without the bypass bit leaves the tag tracker with a stamp less than half the ring (63 numbers) behind that count or one ahead of it, the window the ``tnb_ord`` proof assumes
      - ``tnb_rx``, ``tnb_npt_tags`` (4 tags) and ``tnb_npt_buf`` (4 tags) connected as in ``tnb_top``
      - bmc, depth 18
      - passed
@@ -995,8 +995,8 @@ The times are from the last full run of ``make formal``, which took 9 minutes 35
 What is not proved:
 
 - Ordering in ``tnb_ord`` is proved at the two reduced sizes, not at the package sizes (7-bit arrival numbers, 32 headers, 32 reads and 128 completions). At the package sizes the properties and invariants run in every simulation.
-- The ``tnb_ord`` proof assumes (``u_stamps_legal``), with the numbering counted from the writes that rx pushes or drops: a read is pushed with a stamp equal to the numbering or one ahead of it, a completion without the bypass bit with a stamp at most four numbers behind the numbering or one ahead of it, and each only while its queue has room. ``tnb_top`` connects rx's ``o_p_hdr_valid``, ``o_p_drop``, ``o_np_valid`` and ``o_np_desc`` and the tag tracker's ``o_desc_valid`` and ``o_desc`` straight to those ports. ``tnb_rx_stamps.sby`` proves at the package sizes that rx stamps every read and every completion part with exactly the numbering, which gives the read window with nothing left to simulation. The completion window is checked through ``tnb_rx``, ``tnb_npt_tags`` and ``tnb_npt_buf`` connected as in ``tnb_top`` to depth 18 at 4 tags (``tnb_cpl_stamps.sby``). The first descriptor without the bypass bit can leave at step 13, seven cycles after its completion left rx, and a write takes at least two RX beats, so the check covers the shortest path from a completion to its descriptor with writes behind it. The room in the queues is not proved and stays an assertion in simulation, as do the other input rules of the ``tnb_ord`` proof (``a_writer_legal``, ``a_reader_legal``).
-- The completion window does not hold in every case, so no unbounded proof of it is possible. A whole read waits in READ_DUE for the find-first in ``tnb_npt_reads`` that pushes one descriptor a cycle, lowest head tag first, and keeps the stamp of its last part. When a wheel advance times out many pieces at once, the expired reads become due one a cycle, and a read with data under a higher head tag waits behind all of them while writes keep arriving on the same RX stream. Its stamp then falls more than four numbers behind, which ``a_stamps_legal`` reports in simulation. With more than about 120 expiries and back-to-back writes of one payload beat the stamp can fall more than 64 numbers behind, which ``tnb_ord`` compares on the 128-number ring as a stamp ahead of the numbering, and the completion is then held until further writes have retired. This was found by reading the RTL and was not run. The bounded check cannot reach it, because no piece expires within 575 cycles of its issue, and no test in ``make test`` meets a burst of timeouts with a completion and a run of writes.
+- The ``tnb_ord`` proof assumes (``u_stamps_legal``), with the numbering counted from the writes that rx pushes or drops: a read is pushed with a stamp equal to the numbering or one ahead of it, a completion without the bypass bit with a stamp less than half the ring behind the numbering (63 numbers at the package size, 7 and 15 at the two proof sizes) or one ahead of it, and each only while its queue has room. ``tnb_top`` connects rx's ``o_p_hdr_valid``, ``o_p_drop``, ``o_np_valid`` and ``o_np_desc`` and the tag tracker's ``o_desc_valid`` and ``o_desc`` straight to those ports. ``tnb_rx_stamps.sby`` proves at the package sizes that rx stamps every read and every completion part with exactly the numbering, which gives the read window with nothing left to simulation. The completion window is checked through ``tnb_rx``, ``tnb_npt_tags`` and ``tnb_npt_buf`` connected as in ``tnb_top`` to depth 18 at 4 tags (``tnb_cpl_stamps.sby``). The first descriptor without the bypass bit can leave at step 13, seven cycles after its completion left rx, and a write takes at least two RX beats, so the check covers the shortest path from a completion to its descriptor with writes behind it. The room in the queues is not proved and stays an assertion in simulation, as do the other input rules of the ``tnb_ord`` proof (``a_writer_legal``, ``a_reader_legal``).
+- The completion window does not hold in every case, so no unbounded proof of it is possible. A whole read waits in READ_DUE for the find-first in ``tnb_npt_reads`` that pushes one descriptor a cycle, lowest head tag first, and keeps the stamp of its last part. When a wheel advance times out many pieces at once, the expired reads become due one a cycle, and a read with data under a higher head tag waits behind all of them while writes keep arriving on the same RX stream. Its stamp then falls behind by the writes that arrive meanwhile (6 in ``test_stamp_wait_70_writes_mid_timeouts``). With more than about 120 expiries and back-to-back writes of one payload beat the stamp can fall 64 or more numbers behind, which ``a_stamps_legal`` reports and which ``tnb_ord`` compares on the 128-number ring as a stamp ahead of the numbering, and the completion is then held until further writes have retired. This was found by reading the RTL. ``test_read_stamp_wait`` could not build it from the ports, because one-piece reads time out at most 18 to a wheel step, and the bounded check cannot reach it, because no piece expires within 575 cycles of its issue.
 - A completion with the bypass bit has no stamp window, because rx does not bound it. An answer that is synthesized (after an event or a timeout) or carries UR or CA keeps the zero stamp its read was given at its opening, or the stamp of an older completion part. In ``test_cont.test_hot_reset_and_flr_each_side_mid_traffic`` the answers synthesized after the Function Level Reset of side B are pushed with stamp 0 while the numbering is at 97, which on the 128-number ring reads as 31 numbers ahead. The proof leaves these stamps free, and the queue makes such a completion eligible at its push whatever its stamp.
 - Posted order through ``tnb_ord`` rests on the ``tnb_fifo`` proof of its header FIFO. The payload path and the drop marks on the posted head are not proved.
 - That a first piece is issued only on a tag whose read is free (``open_free``) is proved without a bound at 4 tags only (``tnb_npt_tags_open.sby``), with the tag ownership invariants above and the real timer wheel. At 128 tags one answer per read is proved given ``open_free`` and checked without it to depth 10. At 8 tags the induction at depth 8 does not close. It fails on ``h_open_counted`` in a state where all eight tags are marked for expiry and the wheel advances while they are still expiring one a cycle, which the spacing of at least 71 cycles between advances rules out. The invariant over the marks and that spacing was not written, and a run at depth 12 was stopped before it finished. Every form assumes the rules of the egress, the buffer and the emission listed above, which are assertions in simulation. The buffer and the emission are not proved to keep them.

@@ -399,9 +399,11 @@ module tnb_ord_props
   // rx numbers a write, pushed or dropped, only with header room, and the egress pops only
   // shown heads and retires writes it has popped. rx stamps a read with the count of writes
   // that passed S3 (at most one not yet numbered) and a completion part with the count when
-  // it passed S3. A completion with the bypass bit has no stamp window, because a synthesized
-  // answer carries the zero stamp of its read's opening or the stamp of an older part.
-  localparam int CPL_STAMP_LAG = 4;  // numbers a completion stamp may trail the numbering
+  // it passed S3. A completion may wait in the tag tracker while later writes are numbered, so
+  // its stamp may trail the numbering by less than half the ring, the most the queue compares
+  // without ambiguity. A completion with the bypass bit has no stamp window, because a
+  // synthesized answer carries the zero stamp of its read's opening or the stamp of an older part.
+  localparam int CPL_STAMP_LAG = 2 ** (ARRIVAL_W - 1) - 1;
 
   logic                 writer_legal;
   logic                 reader_legal;

@@ -236,8 +236,8 @@ module tnb_stamp_formal
 
   // RULES
   // The stamp window that the ordering proof of tnb_ord assumes for a completion held behind
-  // writes: at most four numbers behind the numbering or one ahead of it
-  localparam int CPL_STAMP_LAG = 4;
+  // writes: less than half the ring behind the numbering, or one ahead of it
+  localparam int CPL_STAMP_LAG = 2 ** (ARRIVAL_W - 1) - 1;
 
   logic [ARRIVAL_W-1:0] desc_lag;
   logic                 desc_window;

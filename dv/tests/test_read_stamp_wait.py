@@ -412,8 +412,6 @@ async def test_stamp_wait_credit_held_64_writes(dut):
     await run_case(dut, "stamp_ruff", Case("A", 64, 100, credit_held=True))
 
 
-# Skipped in the full run because an ordering assertion stops the simulation (dv/known_issues.txt), which would
-# leave every other test of the module without a result. It runs when named with TESTCASE.
-@cocotb.test(skip=True)
+@cocotb.test()
 async def test_stamp_wait_70_writes_mid_timeouts(dut):
     await run_case(dut, "stamp_whimbrel", Case("A", 70, 200))
