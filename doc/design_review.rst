@@ -112,7 +112,7 @@ Second review
      - A completion that waits for the failed side's TX survives its reset and reaches the new host, which may have reused the tag. Dropping only the descriptor would lose the tag and its buffer slot.
      - stale data
      - Completions, local completions and messages queued toward the failed side are dropped and their tags freed. The completion of the write that set Initiate FLR goes first.
-     - test_cont.test_link_down_with_completions_queued_toward_failed_side, test_cont_events.test_initiate_flr_completion_first
+     - test_cont.test_link_down_with_completions_queued_toward_failed_side, test_cont_events.test_initiate_flr_completion_first, test_cont_flr_queue.test_flr_queue_fixed_queues
    * - 18
      - In CA mode, 128 fully arrived 512-byte reads need 1,280 beats when the other link drops. In all-ones mode at MPS 128 a 4 KB read costs 96 beats, not 80.
      - target missed
