@@ -907,57 +907,57 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - ``tnb_ord_queue``, depth 4, width 9, with and without marks
      - prove, k-induction depth 3
      - passed
-     - 2 s (both side by side)
+     - 1 s (both side by side)
    * - a read or a completion without bypass is never offered to the egress while a write numbered below its stamp has not retired
      - ``tnb_ord``, arrival numbers of 4 bits with 4 headers and 2 entries per queue, and of 5 bits with 8 headers and 4 entries per queue
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 233 s (both side by side)
+     - 117 s (both side by side)
    * - every read and every completion part leaves rx with a stamp equal to the count of writes rx has pushed or dropped before it, which is the numbering of ``tnb_ord``
      - ``tnb_rx``
      - prove, ``abc pdr``
      - passed
-     - 13 s
+     - 10 s
    * - a completion descriptor without the bypass bit leaves the tag tracker with a stamp less than half the ring (63 numbers) behind that count or one ahead of it, the window the ``tnb_ord`` proof assumes
      - ``tnb_rx``, ``tnb_npt_tags`` (4 tags) and ``tnb_npt_buf`` (4 tags) connected as in ``tnb_top``
      - bmc, depth 18
      - passed
-     - 30 s
+     - 12 s
    * - the shown tag is free, below 32 while the far side has Extended Tag off, and never the tag issued in the cycle before
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 2
      - passed
-     - 96 s
+     - 57 s
    * - a read (named by its head tag from the issue of its first piece) gets at most one descriptor, and one more only after a recall, which happens at most once
      - ``tnb_npt_tags``, 128 tags
      - bmc, depth 10
      - passed
-     - 317 s
+     - 194 s
    * - the same one answer per read, given that a first piece is issued only on a tag whose read is free
      - ``tnb_npt_tags``, 128 tags
      - prove, k-induction depth 1 (Bitwuzla)
      - passed
-     - 166 s
+     - 80 s
    * - a first piece is issued only on a tag whose read is free, and one answer per read, the shown tag rules and every invariant below, with no rule on the first piece
      - ``tnb_npt_tags``, 4 tags (``TAGS``, ``TAG_W`` and ``SHORT_TAGS`` set by parameter)
      - prove, k-induction depth 8 (Bitwuzla)
      - passed
-     - 14 s
+     - 7 s
    * - re-arm only with both armed bits, no function reset, both links up, the flush finished and no event; an event leaves the bridge contained with both armed bits clear; an armed bit is set only by an arm write while contained; the flush finishes only after two idle cycles without an event; a falling link is an event two cycles later; re-arm within 17 quiet cycles of both sides armed
      - ``tnb_cont``
      - prove, ``abc pdr``
      - passed
-     - 3 s
+     - 2 s
    * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants; the unit's own consumed counters equal them; a source shown ok has credit for its head
      - ``tnb_egr_credit``, the six sources of the egress
      - prove, k-induction depth 4
      - passed
-     - 161 s
+     - 97 s
    * - a header on TX is the oldest granted TLP whose header has not left, or a later one only when every TLP before it was pending at a cut; tlast comes exactly on the beat the Length gives; each payload beat is the next beat of its own TLP (inline data, or the next beat of its FIFO in pop order); no FIFO beat is popped that no granted TLP owes; ``o_waiting`` is high while a granted TLP that was not cut has not left; no grant follows a grant with payload
      - ``tnb_egr_tx``, the egress sources, with one discarding event at a time
      - bmc, depth 13
      - passed
-     - 347 s (both side by side)
+     - 183 s (both side by side)
    * - the same, with two discarding events in consecutive cycles
      - ``tnb_egr_tx``
      - bmc, depth 13
@@ -967,12 +967,12 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - ``tnb_rx`` (at the ports of ``tnb_rx_beats``)
      - prove, ``abc pdr``
      - passed
-     - 6 s
+     - 2 s
    * - every TLP taken on RX has exactly one outcome (posted queue, NP queue, completion path, cfg, or containment drop) unless a function reset discards it, configuration requests kept through the reset of an Initiate FLR included (counted apart from the other TLPs, replayed one a cycle once the reset ends, and dropped by a later event or link reset before their replay): outcomes never outnumber the TLPs taken, at most 5 wait besides the kept requests, and none waits 16 cycles after the last beat
      - ``tnb_rx``
      - bmc, depth 18
      - passed
-     - 188 s
+     - 129 s
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 
@@ -990,7 +990,7 @@ The harness settles whether the tracked write comes before a tracked entry's sta
 
 Two input rules are stricter than before, and both are assertions in simulation. rx numbers a write, pushed or dropped, only while ``o_p_hdr_free`` is not zero, which keeps the unretired span within 63 numbers. The emission takes a descriptor only while its read is queued, as ``tnb_npt_reads`` asserts.
 
-The times are from the last full run of ``make formal``, which took 9 minutes 35 seconds of wall time with up to three ``.sby`` files at a time and the two tasks of one file side by side. The jobs of other users kept the load average near 9 on the machine's 8 cores during that run, and the proofs that were already there took about three to six times as long as in the last run on a quieter machine. At this load ``make formal`` is past the 6 minutes it aims at, and it has not been timed on a quiet machine since the proofs were added.
+The times are from ``make formal`` in the ``.ci/run`` of commit 3d8f7c1, which took 5 minutes 17 seconds of wall time with up to three ``.sby`` files at a time and the two tasks of one file side by side, on a machine that was also running a layout at low priority.
 
 What is not proved:
 
@@ -1057,7 +1057,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 62ca6e0, 159 passed, none failed, one skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 3d8f7c1, 182 passed, none failed, three skipped, one known failure), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -1067,8 +1067,8 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,271 of 3,281)
-     - 99.4 % (1,250 of 1,258)
+     - 99.7 % (3,282 of 3,292)
+     - 99.4 % (1,254 of 1,262)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)
@@ -1076,14 +1076,14 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
    * - ``tnb_cont.sv``
-     - 98.8 % (166 of 168)
-     - 97.9 % (47 of 48)
+     - 98.8 % (171 of 173)
+     - 98.0 % (49 of 50)
    * - ``tnb_npt_tags.sv``
-     - 98.8 % (244 of 247)
+     - 98.8 % (245 of 248)
      - 96.6 % (114 of 118)
    * - ``tnb_npt_emit.sv``
-     - 99.3 % (141 of 142)
-     - 98.2 % (56 of 57)
+     - 99.3 % (142 of 143)
+     - 98.3 % (58 of 59)
 
 Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 
