@@ -248,7 +248,7 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-No unit has finished layout under the current SDC. The units of commit 86bc774 (``tnb_rx``, ``tnb_xlat``, ``tnb_egr``, ``tnb_cfg`` and ``tnb_msg``) keep the synthesis, floorplan and placement of their clock tree synthesis runs, which had the provisional latency of 150 to 230 ps, and are laid out again from clock tree synthesis on with the range of 73.3 to 324.5 ps. ``tnb_cont`` is laid out whole on its new RTL, and ``tnb_ord`` and ``tnb_npt`` at their reduced sizes. Of these runs, the first attempt at ``tnb_cont`` (``make pnr-unit-tnb_cont`` on commit 50aacaf) failed in the global routing stage, where detailed placement could not place the hold buffers that repair had added (``DPL-0036``, about 3,400 buffers against 1,208 cells of logic at the 40 % utilization of the configuration). ``tnb_xlat`` was in detailed routing with the final range when the runs were stopped, and ``tnb_rx``, ``tnb_egr``, ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` had not reached layout with it, so none of them has a figure. The hold repair of the clock tree synthesis stage with the final range gave the figures below, from the stage's log.
+No unit has finished layout under the current SDC. The units of commit 86bc774 (``tnb_rx``, ``tnb_xlat``, ``tnb_egr``, ``tnb_cfg`` and ``tnb_msg``) keep the synthesis, floorplan and placement of their clock tree synthesis runs, which had the provisional latency of 150 to 230 ps, and are laid out again from clock tree synthesis on with the range of 73.3 to 324.5 ps. ``tnb_cont`` is laid out whole on its new RTL, and ``tnb_ord`` and ``tnb_npt`` at their reduced sizes. Of these runs, the first attempt at ``tnb_cont`` (``make pnr-unit-tnb_cont`` on commit 50aacaf) failed in the global routing stage, where detailed placement could not place the 531 hold buffers that repair had added after global routing (``DPL-0036``, with 9 more from clock tree synthesis, against 1,208 cells of logic at the 40 % utilization of the configuration). ``tnb_xlat`` was in detailed routing with the final range when the runs were stopped, and ``tnb_rx``, ``tnb_egr``, ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` had not reached layout with it, so none of them has a figure. The hold repair of the clock tree synthesis stage with the final range gave the figures below, from the stage's log.
 
 .. list-table::
    :header-rows: 1
