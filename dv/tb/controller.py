@@ -171,6 +171,22 @@ class Controller:
             self.source.clear_pause_generator()
             self.source.pause = False
 
+    async def hold_tx_after(self, count, what):
+        """Hold TX tready low once count beats of the TLP on the port have been taken."""
+        bus = self.tx_bus
+        edge = RisingEdge(self.clock)
+        taken = 0
+        for _ in range(4_000):
+            await edge
+            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1":
+                taken += 1
+                assert bus.tlast.value.binstr != "1", f"{what} ended before TX {self.name} was held"
+                if taken == count:
+                    self.sink.pause = True
+                    bus.tready.value = 0
+                    return
+        raise AssertionError(f"TX {self.name} took {taken} beats of {what} in 4,000 cycles")
+
     # LINK AND FUNCTION RESETS
     def restore_ports(self):
         for port, signal in self.ports.items():

@@ -1,5 +1,4 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import TlpType
 from cocotbext.pcie.core.utils import PcieId
 
@@ -70,7 +69,7 @@ class HeldRound:
         ctrl.tx_pause(0)
         self.mark = len(ctrl.tx_log)
         if self.long:
-            stopper = cocotb.start_soon(self.stop_after(self.taken))
+            stopper = cocotb.start_soon(self.held.ctrl.hold_tx_after(self.taken, f"{self.what}: the long write"))
             data = bytes(env.rng.getrandbits(8) for _ in range(LONG_BYTES))
             host.window_write(PLACE[0], place_offset(PLACE, BASE_OFFSET + 0x1000 * LONG_PAGE), data)
             await stopper
@@ -85,23 +84,6 @@ class HeldRound:
         await env.wait_for(lambda: all(getattr(h.request, "rx_end", None) is not None for h in self.handles), 2_000,
                            f"{self.what}: reads taken on RX {self.failed.name}")
         await env.cycles(FILL_CYCLES)
-
-    async def stop_after(self, count):
-        """Hold tready of TX Y low once count beats of the long write have been taken."""
-        ctrl = self.held.ctrl
-        bus = ctrl.tx_bus
-        edge = RisingEdge(self.env.dut.i_clk)
-        taken = 0
-        for _ in range(4_000):
-            await edge
-            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1":
-                taken += 1
-                assert bus.tlast.value.binstr != "1", f"{self.what}: the long write ended before tready fell"
-                if taken == count:
-                    ctrl.sink.pause = True
-                    bus.tready.value = 0
-                    return
-        raise AssertionError(f"{self.what}: TX {self.held.name} took {taken} beats of the long write in 4,000 cycles")
 
     def port_piece(self):
         """Read number of the one-beat piece waiting on TX Y, or "write" for the long write's middle beat."""

@@ -1,5 +1,4 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import TlpType
 
 from tb.env import LAYOUTS
@@ -96,7 +95,7 @@ class MidWriteStall:
         await env.quiesce()
         self.events_mark = self.events_view.mark()
         far.ctrl.silent_resets = True
-        stopper = cocotb.start_soon(self.stop_after(self.beats_taken))
+        stopper = cocotb.start_soon(self.far.ctrl.hold_tx_after(self.beats_taken, "the first write"))
         rng = env.rng
         host = self.near.host
         self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(STALLED_BYTES)))
@@ -122,23 +121,6 @@ class MidWriteStall:
             self.failed_reads.append(self.far.host.window_read(0, place_offset((0, 3), 0x4_0000 + 0x1000 * number),
                                                                256, ro=True))
         self.register_reads.append(cocotb.start_soon(register_read(self.far.host)))
-
-    async def stop_after(self, count):
-        """Count the first TLP's beats on the stalled TX at each edge and hold tready low once count are taken."""
-        ctrl = self.far.ctrl
-        bus = ctrl.tx_bus
-        edge = RisingEdge(self.env.dut.i_clk)
-        taken = 0
-        for _ in range(4_000):
-            await edge
-            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1":
-                taken += 1
-                assert bus.tlast.value.binstr != "1", f"the first write ended before TX {self.far.name} was stopped"
-                if taken == count:
-                    ctrl.sink.pause = True
-                    bus.tready.value = 0
-                    return
-        raise AssertionError(f"TX {self.far.name} took {taken} beats of the first write in 4,000 cycles")
 
     async def check_answers(self, latest, what):
         """The near host's reads get one Completer Abort each within the bound, and the stalled host's reads and
