@@ -333,7 +333,7 @@ The long runs below were made on commit 86bc774 with ``make test MODULE=test_rea
      - 3,234,755 (3,233,903)
      - 28 min
 
-The 50,000 us test has no result yet. Its first run, started with the 5,000 us test, was stopped unfinished after 2 hours 36 minutes, when the session that ran it ended. With the bridge clocked alone a cycle took 0.52 ms here. About half of that is spent in the bound property module of ``tnb_npt_tags`` (``tnb_npt_tags_props``), because Verilator rebuilds the 256-bit stream of ``read_state_r`` for each of the 128 tags in its unpacking loop every cycle. At this rate the 50,000 us test takes about 4.7 hours.
+The 50,000 us test has no result yet. Its first run, started with the 5,000 us test, was stopped unfinished after 2 hours 36 minutes. With the bridge clocked alone a cycle took 0.52 ms here. About half of that is spent in the bound property module of ``tnb_npt_tags`` (``tnb_npt_tags_props``), because Verilator rebuilds the 256-bit stream of ``read_state_r`` for each of the 128 tags in its unpacking loop every cycle. At this rate the 50,000 us test takes about 4.7 hours.
 
 Completion behind a burst of timeouts (``test_read_stamp_wait.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
