@@ -416,7 +416,7 @@ Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP
 Gate-level checks
 -----------------
 
-``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. Every input other than the clock is held at 0 and the reset is asserted for 32 cycles. From the last cycle of reset on, for 64 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
+``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. Every input other than the clock is held at 0, except the link-up inputs, and the reset is asserted for 32 cycles. The link-up inputs rise 4 cycles after the reset is released, so the outputs that the link state gates are checked with the function resets over. From the last cycle of reset on, for 128 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. On the full netlist the check also fails unless RX ready and the grant of both sides go high in that time, which shows that both sides left their function reset. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
 
 The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on the RTL of commit 4afeb6f. Every unit passes. Icarus took at most 10 s to compile and 9 s to simulate a unit (``tnb_npt``). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run of 4afeb6f, checked with ``dv/gate/x_reset.py`` directly.
 

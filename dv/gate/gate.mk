@@ -21,9 +21,12 @@ gate-x: syn-flow-check
 	done; \
 	exit $$status
 
-# The same on the full design from make synth
+# The same on the full design from make synth. Both sides must then take RX and issue grants,
+# which shows that their function resets ended.
+GATE_X_TOP_ACTIVE := o_a_rx_tready o_b_rx_tready o_a_np_grant o_b_np_grant
+
 gate-x-top: syn-flow-check
-	@$(GATE_X) --top tnb_top --work $(BUILD)/gate/tnb_top \
+	@$(GATE_X) --top tnb_top --work $(BUILD)/gate/tnb_top --active $(GATE_X_TOP_ACTIVE) \
 	  --netlist $(SYN_DIR)/results/asap7/$(SYN_NAME)/base/1_2_yosys.v
 
 # One top-level test through the ports of the netlist of make synth, in Icarus with cocotb.

@@ -10,6 +10,10 @@ from pathlib import Path
 CLOCK = "i_clk"
 RESET = "i_rst_n"
 PERIOD_PS = 1739
+# Link inputs go up a few cycles after the reset, so the outputs they gate are checked with the
+# function resets over
+LINK_UP = re.compile(r"link_up$")
+LINK_UP_DELAY = 4
 
 # Handshakes, stream ends, interrupts, credit returns and the reset and event strobes. Fields
 # that travel with a valid (a window index, byte enables, the last DW of a piece) are data, and
@@ -49,7 +53,7 @@ def read_ports(netlist, top):
     return ports
 
 
-def testbench(top, ports, reset_cycles, check_cycles):
+def testbench(top, ports, reset_cycles, check_cycles, active):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
@@ -58,6 +62,10 @@ def testbench(top, ports, reset_cycles, check_cycles):
                if CONTROL_NAME.search(name) and f"{name}_valid" not in names]
     if not control:
         raise NetlistError(f"{top} has no control output")
+    missing = [name for name in active if name not in names]
+    if missing:
+        raise NetlistError(f"{top} has no output {', '.join(missing)}")
+    links = [name for name, _ in inputs if LINK_UP.search(name)]
     lines = ["`timescale 1ps / 1ps", "module tnb_gate_x_tb;", f"  reg {CLOCK} = 1'b0;", f"  reg {RESET} = 1'b0;"]
 
     # PORTS
@@ -76,9 +84,12 @@ def testbench(top, ports, reset_cycles, check_cycles):
         "  initial begin",
         f"    repeat ({reset_cycles}) @(posedge {CLOCK});",
         f"    #1 {RESET} = 1'b1;",
-        "  end",
-        "",
+        f"    repeat ({LINK_UP_DELAY}) @(posedge {CLOCK});",
     ]
+    lines += [f"    #1 {name} = 1'b1;" for name in links]
+    lines += ["  end", ""]
+    for index, _ in enumerate(active):
+        lines.append(f"  reg seen_{index} = 1'b0;")
 
     # CHECKS
     # The check starts in the last cycle of reset and samples at the falling edge.
@@ -93,10 +104,17 @@ def testbench(top, ports, reset_cycles, check_cycles):
         lines.append(f'        $display("unknown %0s = %b, %0d cycles after reset", "{name}", {name}, cycle);')
         lines.append("        unknown = unknown + 1;")
         lines.append("      end")
+    for index, name in enumerate(active):
+        lines.append(f"      if ({name} === 1'b1) seen_{index} = 1'b1;")
+    lines += ["    end"]
+    for index, name in enumerate(active):
+        lines.append(f"    if (!seen_{index}) begin")
+        lines.append(f'      $display("{name} never went high after reset");')
+        lines.append("      unknown = unknown + 1;")
+        lines.append("    end")
     lines += [
-        "    end",
         f'    $display("checked {len(control)} control outputs of {len(outputs)} for {check_cycles} cycles after '
-        f'{reset_cycles} cycles of reset");',
+        f'{reset_cycles} cycles of reset, with {len(links)} link inputs up {LINK_UP_DELAY} cycles after it");',
         '    if (unknown == 0) $display("X-RESET PASSED");',
         '    else $display("X-RESET FAILED with %0d unknown samples", unknown);',
         "    $finish;",
@@ -114,12 +132,15 @@ def main():
     parser.add_argument("--work", type=Path, required=True)
     parser.add_argument("--models", type=Path, nargs="+", required=True)
     parser.add_argument("--reset-cycles", type=int, default=32)
-    parser.add_argument("--check-cycles", type=int, default=64)
+    parser.add_argument("--check-cycles", type=int, default=128)
+    parser.add_argument("--active", nargs="*", default=[],
+                        help="outputs that must go high in the checked cycles, which shows the block left reset")
     arguments = parser.parse_args()
 
     try:
         ports = read_ports(arguments.netlist, arguments.top)
-        text, control = testbench(arguments.top, ports, arguments.reset_cycles, arguments.check_cycles)
+        text, control = testbench(arguments.top, ports, arguments.reset_cycles, arguments.check_cycles,
+                                  arguments.active)
     except (OSError, NetlistError) as error:
         print(f"gate-x {arguments.top}: FAILED, {error}")
         return 1

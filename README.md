@@ -79,7 +79,7 @@ make -k lint elab formal mutants test coverage
 | `make synth` | synthesis of the full design for ASAP7 with the OpenROAD flow and slang, and setup timing at the slow corner by unit (outside CI) |
 | `make pnr` | layout unit by unit through the flow's finish stage, every unit of at most 40,000 cells after synthesis, because the full design is past the size that routes here, then the table of `make pnr-report` (outside CI) |
 | `make pnr-report` | one row per laid-out unit from the flow's reports: cells, area, utilization, setup and hold slack at both corners, routing and router violations, failing on a missing or unreadable report |
-| `make gate-x` | each unit's netlist from `make pnr` started from X in Icarus, held in reset with idle inputs, and every control output checked for X or Z afterwards (`gate-x-top` does the same on the full netlist of `make synth`, outside CI) |
+| `make gate-x` | each unit's netlist from `make pnr` started from X in Icarus, held in reset with idle inputs and its link-up inputs raised after it, and every control output checked for X or Z afterwards (`gate-x-top` does the same on the full netlist of `make synth`, outside CI) |
 | `make gate-top` | one cocotb test through the ports of the full netlist of `make synth` in Icarus: posted writes and a read in each direction, with configuration reads (outside CI) |
 
 ## Layout
