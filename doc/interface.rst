@@ -144,7 +144,7 @@ On RX the controller delivers whole TLPs that passed its link checks, with ECRC 
 Flow control and the non-posted grant
 --------------------------------------
 
-The credit inputs of side Y are the cumulative credit limits that side Y's link partner has advertised. The bridge keeps its own consumed counters, 12 bits for headers and 16 bits for data, and starts a TLP on TX Y only if, for every class the TLP uses, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``. A TLP needs one header credit and one data credit per 16 bytes of payload. A class whose ``_infinite`` input is set is not checked. The consumed counters are cleared by the global reset. Limits may change in any cycle and only grow, modulo the counter width.
+The credit inputs of side Y are the cumulative credit limits that side Y's link partner has advertised. The bridge keeps its own consumed counters, 12 bits for headers and 16 bits for data, and starts a TLP on TX Y only if, for every class the TLP uses, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)``. A TLP needs one header credit and one data credit per 16 bytes of payload. A class whose ``_infinite`` input is set is not checked. The consumed counters hold, modulo their width, exactly the credits of the TLPs whose headers TX Y has taken, and they are cleared by the global reset. A link down or hot reset does not clear the consumed counters. The controller keeps its limits cumulative across it, and counts a TLP cut on TX as received, so it returns that TLP's credits. Limits may change in any cycle and only grow, modulo the counter width.
 
 The RX stream has a single ready, so the bridge cannot let a posted write pass a non-posted TLP that it cannot take. The controller therefore holds non-posted TLPs back until it has a grant. Each pulse of ``o_np_grant`` allows one non-posted TLP on RX, and the controller counts pulses it has not used. Posted TLPs and completions need no grant and may pass held non-posted TLPs. A non-posted TLP sent without an unused grant is a protocol error of the controller. The bridge issues at most one pulse per cycle and never holds more than 32 grants unused. After the global reset it issues its 32 grants in the first cycles. A TLP with a TLP prefix or with a reserved Fmt and Type combination is sent without a grant and never uses one.
 
@@ -153,7 +153,7 @@ While side X's ``CONT_CTRL.ALL_ONES`` is set, the grants on RX X are also limite
 - every read forwarded through a window, at its cost, from its classification until its answer has been built and the first completion of the answer has started on TX X;
 - every grant issued and not yet used, and every non-posted TLP received on it that the bridge has not yet classified, at the cost of a 4 KB read at side X's current M.
 
-A request answered by the bridge itself (refused, BAR0 or configuration) costs nothing once classified. The bridge issues a grant only if the budget, with the new grant counted, stays at or below 900. When the bridge is idle the controller therefore holds 32 unused grants with ``ALL_ONES`` clear, and with it set 11 at M = 256 and 9 at M = 128 once the grants issued before it was set have been used. The cost is kept while ``ALL_ONES`` is clear too, but does not limit the grants then. Grants already issued are never taken back, so after ``ALL_ONES`` is set or M is lowered the budget may stand above 900, and no grant is issued until enough reads have been answered.
+A request answered by the bridge itself (refused, BAR0 or configuration) costs nothing once classified. The bridge issues a grant only if the budget, with the new grant counted, stays at or below 900. Each grant pulse is decided in the cycle before it, with the ``ALL_ONES`` and M that side X holds in that cycle. When the bridge is idle the controller therefore holds 32 unused grants with ``ALL_ONES`` clear, and with it set 11 at M = 256 and 9 at M = 128 once the grants issued before it was set have been used. The cost is kept while ``ALL_ONES`` is clear too, but does not limit the grants then. Grants already issued are never taken back, so after ``ALL_ONES`` is set or M is lowered the budget may stand above 900, and no grant is issued until enough reads have been answered.
 
 ``o_rx_tready`` falls when the posted queue toward the far side is close to full, and for up to three cycles after a configuration write while it takes effect. It never waits on the far side for a non-posted TLP or a completion.
 
@@ -214,7 +214,9 @@ Let P be side Y's Max_Read_Request_Size in bytes (code 0 is 128, code 1 is 256, 
 - First DW BE equal to the read's First DW BE for the first piece and 0xF otherwise, and Last DW BE equal to the read's Last DW BE for the last piece and 0xF otherwise. A piece of one DW carries the byte enables of that DW as its First DW BE (the read's First DW BE if it is the first piece, its Last DW BE if it is the last) and a Last DW BE of 0;
 - TC and ID-Based Ordering copied, Relaxed Ordering copied only if side Y's Enable Relaxed Ordering is set, No Snoop copied only if side Y's Enable No Snoop is set, and TH, TD, EP and AT zero.
 
-A piece needs a free tag. A tag is held until no completion for its piece can still arrive and its data is no longer needed: once its data has been read out for the answer (and for the read's first piece, once the answer has started on TX X), at once for a piece whose data an ended read no longer needs, and after the quarantine for a piece that timed out. The bridge never refuses a completion on RX for lack of space.
+A piece needs a free tag. A read waits until each of its pieces has one, and later reads of the direction wait behind it. A tag is held until no completion for its piece can still arrive and its data is no longer needed: once its data has been read out for the answer (and for the read's first piece, once the answer has started on TX X), at once for a piece whose data an ended read no longer needs, and after the quarantine for a piece that timed out. The bridge never refuses a completion on RX for lack of space.
+
+Tags in quarantine, or held after an FLR or an egress stall, can therefore hold back every read of a direction until they are freed, up to T + T/8 after a timeout and up to 2T + T/4 after such an event, where T is side X's ``CPL_TIMEOUT``. With side Y's Extended Tag Field Enable clear and a Max_Read_Request_Size of 128 bytes on side Y, a 4 KB read needs all 32 tags at once, so a single tag in quarantine holds it back. Host software must allow for this when it chooses T against its own completion timeout.
 
 Completions from side Y
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,7 +229,7 @@ A completion received on RX Y is matched by its Tag against the pieces of direct
 
 The first byte a piece expects is its address with the offset of its First DW BE (offset 0 when the First DW BE is 0), and the bytes it expects are counted from its Length and byte enables as for any read (a piece of one DW with byte enables 0 expects one byte). A CplD delivers the bytes from its Lower Address to the end of its last DW, or to the end of the piece if that comes first, and the next completion of the piece must start at the following DW. A piece is complete when the bytes it expects reach zero.
 
-A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion that passes the checks for a piece of a read that has already been ended (by an error status, a timeout of another piece or a containment event) is dropped without a log or count. For such a piece the Requester ID is not checked, because an FLR of side Y resets side Y's ID while the piece is still outstanding. A CplD that rx Y finds malformed after its header was checked (Length and beat count disagree) is dropped and logged as malformed, and its piece expects nothing more, so later completions for it are unexpected and the piece times out.
+A completion that fails a check, a CplLk or CplDLk, and a completion with any other status is unexpected. It is dropped, logged on side Y with cause 9 and counted in side Y's ``CNT_UNEXP_CPL``, and the piece it named waits for a correct completion or its timeout. A completion that passes the checks for a piece of a read that has already been ended (by an error status, a timeout of another piece or a containment event) is dropped without a log or count. For such a piece the Requester ID is not checked, because an FLR of side Y resets side Y's ID while the piece is still outstanding. A CplD whose Length and beat count disagree is dropped by RX Y and logged as malformed. If its Length or the TLP itself has at most one payload beat, this is found before its header is checked, and the piece ignores the completion. Otherwise the header has been checked first, and a piece that accepted it expects nothing more, so later completions for it are unexpected and the piece times out. The read gets one answer either way.
 
 Answers to host X
 ~~~~~~~~~~~~~~~~~
@@ -244,12 +246,12 @@ If a piece completes with UR, the read is answered with one Cpl with status UR, 
 Completion timeout
 ~~~~~~~~~~~~~~~~~~
 
-Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. The window is counted in clock cycles, 575 per microsecond, and its upper end is rounded up to a whole cycle, so a piece times out after more than 575 T cycles and at most 9/8 of 575 T cycles rounded up (647 cycles at T = 1 us). The prescaler's eighth-microsecond ticks of 71 and 72 cycles can reach that rounded bound when T is not a multiple of 8. T is read when the piece's header is taken, so a change applies to later pieces. The bridge times pieces with at most two values of T at once. While pieces with two values are outstanding, a piece sent after a third value is written is timed with the value in use before it, until every piece timed with one of the two values has completed or timed out. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
+Side X's ``CPL_TIMEOUT`` holds T in microseconds, from 1 to 50,000. A piece that has not completed more than T and at most T + T/8 after its header was taken by TX Y times out. The window is counted in clock cycles, 575 per microsecond, and its upper end is rounded up to a whole cycle, so a piece times out after more than 575 T cycles and at most 9/8 of 575 T cycles rounded up (647 cycles at T = 1 us). The prescaler's eighth-microsecond ticks of 71 and 72 cycles can reach that rounded bound when T is not a multiple of 8. T is read when the piece's header is taken, with a lag of up to two cycles, so a piece whose header is taken 7 or more cycles after RX takes the last beat of a ``CPL_TIMEOUT`` write is timed with the new value, one taken 5 or fewer cycles after it with the old value, and one taken 6 cycles after it with either. The bridge times pieces with at most two values of T at once. While pieces with two values are outstanding, a piece sent after a third value is written is timed with the value in use before it, until every piece timed with one of the two values has completed or timed out. A timeout ends the read with one synthesized answer, chosen by side X's ``CONT_CTRL.ALL_ONES``:
 
 - 0: one Cpl with status CA, the read's full Byte Count, the Lower Address of its first byte and Length 0;
 - 1: CplD completions with status SC, split and filled in exactly as a real answer, with every data byte 0xFF and EP clear.
 
-The mode is taken from ``CONT_CTRL.ALL_ONES`` when the answer leaves the completion queue toward TX X. The answer is offered on TX X at most 32 cycles after the timeout, plus one cycle for each other piece of the direction that timed out at the same wheel step, provided TX X is ready and has credit and no earlier answer is waiting.
+The mode is taken from ``CONT_CTRL.ALL_ONES`` when the answer leaves the completion queue toward TX X. That is before the answer waits for completion credit on TX X, so a change of ``ALL_ONES`` after that cycle is not used for it, even while it still waits for credit. The answer is offered on TX X at most 32 cycles after the timeout, plus one cycle for each other piece of the direction that timed out at the same wheel step, provided TX X is ready and has credit and no earlier answer is waiting.
 
 The timed-out tag is held for one more period T (more than T, at most T + T/8) before it is used again, and a completion for it in that time is dropped as unexpected. Pieces of the read whose data had all arrived free their tags at once. The pieces still outstanding free theirs when their last completion arrives (dropped without a log) or when they time out in turn, which quarantines them too.
 
@@ -263,7 +265,7 @@ The protocol models (Protocol models, Decisions and Findings) fixed these rules 
 Configuration space
 -------------------
 
-Each side answers Type 0 configuration reads and writes of function 0 with a successful completion. A request to another function number gets an Unsupported Request completion. Every Type 0 configuration write to function 0 captures the Bus and Device Number from its header, and the function's ID ``{bus, device, 0}`` is used as Completer ID and as Requester ID of everything the side sends. Registers not listed read as zero and ignore writes. The extended space (0x100 and up) reads as zero. Byte enables select the bytes written. Reads return the whole DW.
+Each side answers Type 0 configuration reads and writes of function 0 with a successful completion. A request to another function number gets an Unsupported Request completion. Every Type 0 configuration write to function 0 that is applied captures the Bus and Device Number from its header, and the function's ID ``{bus, device, 0}`` is used as Completer ID and as Requester ID of everything the side sends. A TLP carries the ID that the side holds when its header is built. For a forwarded write, a read (for all of its pieces), a completion from the bridge and an error message, that is when the egress takes it from its queue, before it waits for credit. An answer to a read takes the ID when the tag tracker starts splitting it into completions, and an MSI-X write when its header is built (see Doorbells, scratchpads and MSI-X). A TLP built after a configuration write changed the Bus or Device Number therefore carries the new ID, as does the completion of that write itself, and one built before a function reset of its side carries the ID from before it. The completions behind an Initiate Function Level Reset are the exception (see Containment). Registers not listed read as zero and ignore writes. The extended space (0x100 and up) reads as zero. Byte enables select the bytes written. Reads return the whole DW.
 
 .. list-table::
    :header-rows: 1
@@ -332,12 +334,12 @@ Each side answers Type 0 configuration reads and writes of function 0 with a suc
 
 BAR sizing follows the PCIe rules. The writable bits of a BAR are its address bits at and above its size, so writing all ones and reading back gives the size. A Max_Payload_Size or Max_Read_Request_Size code above 256 bytes acts as 256 bytes in the payload check and in the split of writes.
 
-A configuration write takes effect before the next TLP received on the same side is decoded. A configuration write to side X's registers and a TLP received on side Y in the same or a nearby cycle may meet either value of the register, so that order is free.
+A configuration write takes effect 5 cycles after RX takes its last beat, before the next TLP received on the same side is decoded. A configuration write to side X's registers and a TLP received on side Y in the same or a nearby cycle may meet either value of the register, so that order is free.
 
 BAR0 register map
 -----------------
 
-BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if all four of its byte enables are set, so partial writes are ignored. A read returns whole DWs. Offsets not listed read as zero and ignore writes. A read longer than two DWs gets a Completer Abort, and a longer write is dropped, both logged. A poisoned write is dropped and logged.
+BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if all four of its byte enables are set, so partial writes are ignored. A read returns whole DWs. Offsets not listed read as zero and ignore writes. A read longer than two DWs gets a Completer Abort, and a longer write is dropped, both logged. A poisoned write is dropped and logged. A BAR0 write takes effect 5 cycles after RX takes its last beat in the general block and in ``CONT_CTRL.ALL_ONES``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT``, 6 cycles after it in the message block and the MSI-X table, and 3 cycles after it in the segment and requester-ID tables.
 
 Bits not listed in a BAR0 register read as zero and ignore writes. Each side has its own BAR0. The containment block is bridge-wide and has the same content in both, except where a field is marked per side.
 
@@ -379,7 +381,7 @@ General block
    * - 0x044
      - ``CNT_REFUSED``
      - WC
-     - requests refused (UR or CA completion, or posted drop) other than posted writes dropped for an invalid segment
+     - TLPs logged with causes 2 to 8, 10 and 11 (refused requests, TLPs with a prefix and poisoned requests to configuration space or BAR0), other than posted writes dropped for an invalid segment
    * - 0x048
      - ``CNT_SEG_DROP``
      - WC
@@ -556,7 +558,7 @@ Host X rings doorbell *n* of side Y by writing 1 to bit *n* of ``PEER_DB_SET`` i
 
 Applying ``PEER_DB_SET`` sets the given bits of side Y's ``DB_STATUS``. For each bit *n* that goes from 0 to 1 with ``DB_MASK`` bit *n* clear, vector *n* is raised. A bit already set raises nothing. Host Y clears bits by writing 1 to them in ``DB_STATUS``, and a bit set and cleared in one cycle stays set. ``DB_MASK`` only stops the interrupt, so a masked bit is still set in ``DB_STATUS`` and raises nothing when it is unmasked later.
 
-A raised vector *n* is sent if MSI-X Enable is set, Function Mask is clear and the Mask bit of entry *n* is clear. Otherwise PBA bit *n* is set. Whenever a PBA bit is set and its vector may be sent, the bit is cleared and the vector is sent. A vector raised again while it is waiting to be sent or pending in the PBA is sent once. A vector raised in the cycle its write starts on TX is sent again after it. The masks are checked when the egress takes the vector, before its header is built, so a vector taken in the cycle its mask is set, or earlier, is still sent.
+A raised vector *n* is sent if MSI-X Enable is set, Function Mask is clear and the Mask bit of entry *n* is clear. Otherwise PBA bit *n* is set. Whenever a PBA bit is set and its vector may be sent, the bit is cleared and the vector is sent. A vector raised again while it is waiting to be sent or pending in the PBA is sent once. A vector raised in the cycle its write starts on TX, or in the cycle before, is sent again after it. The masks are checked until the egress takes the vector. The egress takes it as soon as fewer than two MSI-X writes wait there, at the earliest 4 cycles after it is raised, and before it waits for posted credit. Its header is built in the cycle before the egress can take it. A vector taken in the cycle its mask is set, or earlier, is therefore still sent, and a vector raised while TX Y has no posted credit is sent with the entry's address and data of that time, even if the entry is masked or rewritten while it waits.
 
 An MSI-X write is a memory write of one DW leaving on TX Y with the entry's address and data as they are when its header is built, a 3 DW header if the address is below 4 GB and a 4 DW header otherwise, side Y's ID as Requester ID, Tag 0, TC 0, attributes 0, First DW BE 0xF and Last DW BE 0. A vector raised by a peer write is sent after every posted write that was received on RX X before that peer write has started on TX Y. MSI-X writes are not ordered against completions or error messages, and vectors raised together leave lowest first. They use posted credit like any write.
 
@@ -600,8 +602,8 @@ Errors
      - dropped, logged
      - 7
    * - poisoned request to configuration space or BAR0
-     - UR completion, nothing applied
-     - dropped, nothing applied
+     - UR completion, logged, nothing applied
+     - dropped, logged, nothing applied
      - 8
    * - poisoned write through a window
      - n/a
@@ -622,7 +624,7 @@ Errors
 
 A TLP with TLP prefixes has no reliable header position, so it is dropped and logged with cause 2 whatever its type. A nonzero AT field is checked only in memory requests, because it is reserved elsewhere. EP is acted on only in TLPs with data. A configuration request to a function other than 0 gives cause 11 even if poisoned, and a BAR0 access longer than 2 DW gives cause 7 even if poisoned. A memory request with a 4 DW header and an address below 4 GB is accepted. Messages from the host are consumed without a log. "Logged" means the cause and header are captured in ``ERR_CAUSE`` and ``ERR_HDR`` if the log is empty, and the matching counter is incremented.
 
-Each logged error also sets Device Status bits and may send an error message to the host of side X. The three messages are ERR_COR, ERR_NONFATAL and ERR_FATAL, each sent at most once while it is pending on TX X, as a 4 DW message routed to the Root Complex with the side's ID as Requester ID.
+Each logged error also sets Device Status bits and may send an error message to the host of side X. The three messages are ERR_COR, ERR_NONFATAL and ERR_FATAL, each sent at most once while it is pending on TX X, as a 4 DW message routed to the Root Complex with the side's ID as Requester ID, Tag 0, TC 0 and attributes 0.
 
 .. list-table::
    :header-rows: 1
@@ -732,7 +734,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress, no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
      - held until completion or timeout
 
-An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. A TLP has begun once its header is presented on the port (``tvalid`` high), whether or not ``tready`` has taken it. A TLP that has begun is always finished. Behind it, on each TX, at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because one header can wait in the TX register slice behind the TLP on the port and the egress has already chosen the next (none on a failed side's TX after a link down or hot reset, where the TLP on the port is cut too). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
+An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). A TLP received before the event is still in the receive pipeline if it has not left it before the cycle the event is acted on. A TLP leaves the receive pipeline 3 cycles after RX takes its last beat if it has two or more payload beats, 4 cycles after if it has one and 5 cycles after if it has none, or later if it waits behind a configuration write. A completion leaves it when its header reaches the tag tracker with its first payload beat, 3 cycles after RX takes that beat, or 4 cycles after RX takes the header beat of a completion without data. Whether a TLP has left it decides whether a posted write of the failed side is counted in ``CONT_DROPPED``, whether a window TLP of the live side is handled at ingress (and can be recorded in ``CONT_HDR``) and whether a completion is discarded on a link down or hot reset. "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. A TLP has begun once its header is presented on the port (``tvalid`` high), whether or not ``tready`` has taken it. A TLP that has begun is always finished. Behind it, on each TX, at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because one header can wait in the TX register slice behind the TLP on the port and the egress has already chosen the next (none on a failed side's TX after a link down or hot reset, where the TLP on the port is cut too). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
 
 On every event:
 
@@ -802,10 +804,10 @@ Where two operations meet on one resource, the outcome is:
      - the next TLP is decoded with the new value
    * - side Y's Bus Master Enable cleared while writes from X are queued
      - writes decoded on RX X before the clear is applied are forwarded, later ones are refused
-   * - a peer doorbell set and a local clear of the same bit in one cycle
-     - the bit stays set
-   * - a peer scratchpad write and a local write of the same scratchpad in one cycle
-     - the peer write is applied last and wins
+   * - a peer doorbell set and a local clear of the same bit
+     - the order is free, and if both are applied in one cycle the bit stays set
+   * - a peer scratchpad write and a local write of the same scratchpad
+     - the order is free, and if both are applied in one cycle the peer write wins
    * - writes from both hosts to a bridge-wide register in one cycle
      - side A's write is applied first, then side B's
    * - writes from side A and from side B that reach the same far address
@@ -820,7 +822,7 @@ Where two operations meet on one resource, the outcome is:
      - the read gets the synthesized response, because its first completion has not started
    * - an event and the header of a TLP taken by TX in one cycle
      - the TLP has started and is sent whole, unless the event is a link down or hot reset of that TX's side
-   * - an arm write and an event in one cycle
-     - the event is handled and the arm write is lost
+   * - an arm write taken on RX before the cycle an event is acted on
+     - lost, on either side
    * - a peer write and an event in one cycle
      - the peer write is applied if it had reached the head of its queue before that cycle, otherwise it is dropped and counted
