@@ -597,7 +597,7 @@ The two containment tests of ``test_msg.py`` drive ``i_link_up`` and tell the me
 Containment (``test_cont.py``, ``test_cont_events.py``, ``test_cont_regs.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, and returns the credits of a TLP it discarded as for any other. For an Initiate FLR the reset starts when the completion of the write is seen on TX. The non-posted TLPs it had queued on grants from before the reset are never sent, and their host is told that no completion will come. One already presented on RX and not yet taken is withdrawn too, because the bridge may have forgotten its grant by the next edge. A count of more than 32 unused grants fails the test. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
+The controller model drives ``i_link_up``, ``i_hot_reset`` and ``i_flr``. On a link down or hot reset it cuts the TLP in flight on RX, discards a partial TLP on TX and drops what it had queued, and the far memory of that side forgets its requests. On an FLR it keeps presenting the TLP in flight once ready rises and keeps the far completions it holds, but drops its host's queued requests. It forgets its unused grants at the start of every function reset of its side, ignores grant pulses in the two cycles after the input changes, counts a TLP whose header TX took before the cut as received and returns its credits as for any other, and keeps its credit limits cumulative across the reset. For an Initiate FLR the reset starts when the completion of the write is seen on TX. The non-posted TLPs it had queued on grants from before the reset are never sent, and their host is told that no completion will come. One already presented on RX and not yet taken is withdrawn too, because the bridge may have forgotten its grant by the next edge. A count of more than 32 unused grants fails the test. An egress stall starts a reset that the controller is not told of, so in that test a 33rd grant pulse restarts the count.
 
 The model applies an event when the test drives its input, resets the failed side's configuration space, BAR0 registers, tables and per-side containment registers, and handles window traffic received while contained at ingress (a write dropped and counted, a read answered with one Completer Abort or all-ones answer as the requester side's ``ALL_ONES`` selects). Containment comes before the window checks, so while contained a window request is dropped or answered even if its segment is invalid, its Requester ID misses or the far side's Bus Master Enable is clear. Re-arm is taken from the first ``CONT_STATUS`` read that shows the bridge armed after both sides armed.
 

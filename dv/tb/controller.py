@@ -300,7 +300,8 @@ class Controller:
         self.tx_beats = []
 
     def discard_tx_header(self, data):
-        """Credits of a discarded TX TLP go back as for any other, because the bridge consumed them."""
+        """TX took the header of a TLP whose rest was cut, so it counts as received and its credits go back as
+        for any other. The limits stay cumulative across the link down or hot reset."""
         dwords = [(data >> (32 * n)) & 0xFFFFFFFF for n in range(4)]
         self.env.scoreboard.tx_cut(self.name, dwords)
         fmt, kind = dwords[0] >> 29, dwords[0] >> 24 & 0x1F
@@ -313,9 +314,12 @@ class Controller:
         else:
             classes = ("nph", "npd")
         for kind_name, needed in zip(classes, (1, data_credits)):
-            if needed and not self.infinite[kind_name]:
-                width = CREDIT_WIDTH[kind_name]
-                self.consumed[kind_name] = (self.consumed[kind_name] + needed) % (1 << width)
+            if not needed:
+                continue
+            # counted while infinite too, as in finish_tx
+            width = CREDIT_WIDTH[kind_name]
+            self.consumed[kind_name] = (self.consumed[kind_name] + needed) % (1 << width)
+            if not self.infinite[kind_name]:
                 self.returns.append((self.env.cycle + self.return_delay[1], kind_name, needed))
 
     # RX
