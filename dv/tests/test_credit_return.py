@@ -1,6 +1,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from tb.controller import CREDIT_CLASSES, CREDIT_WIDTH
 from tb.model import COMPLETION_TYPES, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES
 from tb.scoreboard import EVENT_LATENCY, PIECE_READS
 from test_cont import (
@@ -76,18 +77,22 @@ async def fail_held(env, side, code):
     side.ctrl.sink.pause = False
 
 
-async def bounded(env, coroutine, limit, what):
-    """Run coroutine and fail if it has not returned within limit cycles."""
-    task = cocotb.start_soon(coroutine)
-    await env.wait_for(task.done, limit, what)
-    return task.result()
+def free_credits(side):
+    """Credits the link partner of side has advertised beyond those of the TLPs whose headers TX took."""
+    ctrl = side.ctrl
+    return ", ".join(f"{kind} {(ctrl.limit[kind] - ctrl.consumed[kind]) % (1 << CREDIT_WIDTH[kind])}"
+                     for kind in CREDIT_CLASSES if not ctrl.infinite[kind])
 
 
 async def recover(env, failed, what):
     await env.cycles(200)
     env.recover(failed)
-    await bounded(env, reenumerate(env, failed), ENUMERATION_LIMIT,
-                  f"{what}: answers to every configuration request that enumerates side {failed.name} again")
+    task = cocotb.start_soon(reenumerate(env, failed))
+    try:
+        await env.wait_for(task.done, ENUMERATION_LIMIT,
+                           f"{what}: answers to every configuration request that enumerates side {failed.name} again")
+    except AssertionError as error:
+        raise AssertionError(f"{error}, with {free_credits(failed)} credits free on TX {failed.name}") from None
     await check_dropped(env, failed.peer, what)
     await clear_record(env)
     await env.rearm()
@@ -128,19 +133,22 @@ async def writes_arrive(env, source, count, size, what):
     except AssertionError:
         pass
     assert arrived() == count, (f"{what}: {arrived()} of {count} writes from host {source.name} left on TX "
-                                f"{target.name} within {ARRIVAL_LIMIT} cycles of re-arm{env.first_errors()}")
+                                f"{target.name} within {ARRIVAL_LIMIT} cycles of re-arm, with {free_credits(target)} credits free"
+                                f"{env.first_errors()}")
 
 
 async def reads_complete(env, source, count, size, what):
     """Host source sends count reads through its window after re-arm, and every one gets the far data."""
     handles = read_handles(env, source, count, size, AFTER_OFFSET)
+    far = source.peer
     try:
         await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm")
     except AssertionError:
         pass
     done = [handle for handle in handles if handle.finished]
     assert len(done) == count, (f"{what}: {len(done)} of {count} reads of host {source.name} answered within "
-                                f"{ARRIVAL_LIMIT} cycles of re-arm{env.first_errors()}")
+                                f"{ARRIVAL_LIMIT} cycles of re-arm, with {free_credits(source)} credits free on TX "
+                                f"{source.name} and {free_credits(far)} on TX {far.name}{env.first_errors()}")
     kinds = {answer_kind(handle) for handle in handles}
     assert kinds == {"data"}, f"{what}: reads after re-arm answered {kinds}"
 

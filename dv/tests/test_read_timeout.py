@@ -437,6 +437,49 @@ async def test_timeout_window_10_us_both_modes_at_once(dut):
     await window_both_modes_at_once(dut, SHORT_PERIOD, "window_driftwood")
 
 
+# THIRD VALUE
+def window_bound(microseconds):
+    """Last cycle after the piece in which its timeout answer may be offered: 9/8 of 575 T rounded up, plus the
+    answer delay."""
+    return -(-9 * period_cycles(microseconds) // 8) + ANSWER_DELAY
+
+
+@cocotb.test()
+async def test_third_value_after_both_quarantined(dut):
+    """A read timed out with T = 2 us and then one with T = 1 us, which the far side never answers, leave only
+    their two tags in quarantine. A read sent after T = 3 us is written is timed with 3 us, because no piece
+    timed with 1 or 2 us is outstanding."""
+    env = await start(dut, "third_value_basalt", watchdog=200_000)
+    failures = []
+    for number, side in enumerate(env.sides):
+        plan = FarPlan(env, side)
+        requests = []
+        for step, microseconds in enumerate((2, 1, 3)):
+            label = f"read from {side.name} at T = {microseconds} us, step {step + 1}"
+            await env.set_read_timeout(side, microseconds)
+            await env.quiesce()
+            handle = plan.read(number, 0x6_0000 + 0x1000 * step + 0x20, 8, [Answer(drop=True)])
+            await wait_reads(env, [handle], window_bound(microseconds) + 2_000, label)
+            request = plan.sole_request(handle, label)
+            requests.append(request)
+            elapsed = handle.completions[0].offered - request.cycle
+            after = period_cycles(microseconds)
+            report(env, f"synthesized answer {label}: {elapsed} cycles after the piece left TX {side.peer.name}, "
+                        f"window ({after}, {window_bound(microseconds)}]")
+            if not after < elapsed <= window_bound(microseconds):
+                failures.append(f"{label}: answer {elapsed} cycles after the piece, expected more than {after} "
+                                f"and at most {window_bound(microseconds)}")
+            failures += [f"{label}: {text}" for text in synthesized_problems(handle, False, side.state.max_payload)]
+
+        # the first tag's quarantine lasts more than 2 T after its piece, so both tags were still held
+        first, _, third = requests
+        if third.cycle >= first.cycle + 2 * period_cycles(2):
+            failures.append(f"read from {side.name}: stimulus: the T = 3 us piece left in cycle {third.cycle}, after "
+                            f"the first tag's quarantine could end in cycle {first.cycle + 2 * period_cycles(2)}")
+    assert not failures, f"{len(failures)} failure(s):\n  " + "\n  ".join(failures)
+    env.check()
+
+
 # QUARANTINE
 @cocotb.test()
 async def test_completion_in_quarantine_dropped_and_logged(dut):
