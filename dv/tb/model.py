@@ -71,6 +71,7 @@ DEVSTS_COR = 1 << 0
 DEVSTS_NONFATAL = 1 << 1
 DEVSTS_FATAL = 1 << 2
 DEVSTS_UR = 1 << 3
+DEVSTS_TRANSACTIONS_PENDING = 1 << 5
 
 # BAR0 OFFSETS
 REG_ID = 0x000
@@ -1099,8 +1100,13 @@ class Model:
             outcome.completion.initiates_flr = side.name if flr else None
             outcome.action = "config write"
         else:
+            # Transactions Pending follows pieces on the far link, whose timing the decode cannot know, so the
+            # bit is left open here and checked against transactions_pending by its own tests
+            care = None
+            if register & 0xFFC == CFG_DEVICE_CONTROL:
+                care = [MASK32 & ~(DEVSTS_TRANSACTIONS_PENDING << 16)]
             outcome.completion = self.completion(side, item, CplStatus.SC, TlpType.CPL_DATA, 4, 0,
-                                                 data=[side.cfg_read(register)])
+                                                 data=[side.cfg_read(register)], care=care)
             outcome.action = "config read"
         return outcome
 
@@ -1486,6 +1492,11 @@ class Model:
         if wanted not in in_use and len(in_use) >= 2:
             return self.last_timeout[source]
         return wanted
+
+    def transactions_pending(self, name):
+        """Device Status Transactions Pending of side name: a piece that its function sent has not completed or
+        timed out."""
+        return any(piece.state in ("issued", "orphan", "dead") for piece in self.tags[name].values())
 
     def quarantine_end(self, piece):
         """First cycle at which a timed-out tag may be used again."""

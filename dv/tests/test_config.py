@@ -3,14 +3,19 @@ from cocotbext.pcie.core.tlp import CplStatus, TlpAttr, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from tb.env import Env, LAYOUTS
+from tb.memory import Answer
 from tb.model import (
-    BAR0_ID_VALUE, BAR0_SHIFT, CAUSE_BAD_FUNCTION, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID,
+    CYCLES_PER_US, DEVSTS_TRANSACTIONS_PENDING, REG_CPL_TIMEOUT, BAR0_ID_VALUE, BAR0_SHIFT, CAUSE_BAD_FUNCTION, CFG_BAR0, CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_ID,
     CFG_INTERRUPT, CFG_MSIX_CAP, CFG_PMCSR, COMMAND_MASTER, COMMAND_MEMORY, DEVCTL_INITIATE_FLR,
     DEVCTL_NONFATAL_REPORT, DEVCTL_UR_REPORT, DEVICE_ID, DEVSTS_NONFATAL, DEVSTS_UR, ERR_VALID, MASK64,
     REG_CNT_REFUSED, REG_ERR_CAUSE, REG_ERR_HDR0, REG_ID, REG_SIDE, REG_WINDOWS, SEG_SHIFTS, VENDOR_ID,
 )
 
 BASE_SPACE = range(0, 0x100, 4)
+PENDING = DEVSTS_TRANSACTIONS_PENDING << 16
+FAR_LATENCY = 3_000
+PENDING_DELAY = 50  # cycles from the piece on TX B to the configuration read of host B
+PENDING_SEGMENT = (0, 4, 0x0000_0000_5200_0000)  # window, index and base programmed on side A
 EXTENDED_SAMPLES = (0x100, 0x104, 0x148, 0x400, 0x800, 0xFFC)
 
 
@@ -250,4 +255,48 @@ async def test_bar0_id_windows_and_side_read(dut):
 
     await join(for_both(env, job))
     await env.quiesce()
+    env.check()
+
+
+async def pending_bits(env):
+    """Device Status Transactions Pending of each side, read by its host, with the model's value at the read."""
+    seen = {}
+    for side in env.sides:
+        value = await side.host.cfg_read(CFG_DEVICE_CONTROL)
+        seen[side.name] = (int(bool(value & PENDING)), int(env.model.transactions_pending(side.name)))
+    return seen
+
+
+@cocotb.test()
+async def test_transactions_pending_while_a_piece_is_outstanding(dut):
+    """Side B's function issues the piece of a read of host A. Transactions Pending reads 1 on side B while the
+    piece waits for its far completion, and 0 on side A, then 0 once the piece has completed or timed out."""
+    env = await start(dut, "transactions_pending_quartz")
+    window, index, base = PENDING_SEGMENT
+    await env.program_segment(env.a, window, index, base)
+    await env.quiesce()
+    env.b.mem.latency = FAR_LATENCY
+    failures = []
+    for case in ("completed", "timed out"):
+        if case == "timed out":
+            await env.a.host.bar0_write(REG_CPL_TIMEOUT, [1])
+            env.b.mem.plan(Answer(drop=True))
+        served = len(env.b.mem.requests)
+        handle = env.a.host.window_read(window, (index << SEG_SHIFTS[window]) + 0x400, 64)
+        await env.wait_for(lambda: len(env.b.mem.requests) > served, 2_000, f"{case}: piece on TX B")
+        await env.cycles(PENDING_DELAY)
+        seen = await pending_bits(env)
+        left = env.b.mem.requests[served].due - env.cycle
+        env.log.info("%s: Transactions Pending (seen, model) %s, far completion due in %d cycles", case, seen, left)
+        if seen != {"A": (0, 0), "B": (1, 1)}:
+            failures.append(f"{case}: 16-DW read of host A with its piece on TX B: Transactions Pending (read, model) "
+                            f"{seen}, expected 1 on side B and 0 on side A")
+        if case == "completed" and left <= 0:
+            failures.append(f"{case}: stimulus: the far completion was due before the configuration read ended")
+        await env.wait_for(lambda: handle.finished, FAR_LATENCY + 2 * CYCLES_PER_US + 2_000, f"{case}: answer")
+        await env.quiesce()
+        seen = await pending_bits(env)
+        if seen != {"A": (0, 0), "B": (0, 0)}:
+            failures.append(f"{case}: after the answer: Transactions Pending (read, model) {seen}, expected 0 on both")
+    assert not failures, f"{len(failures)} failure(s):\n  " + "\n  ".join(failures)
     env.check()
