@@ -72,6 +72,10 @@ Configuration space (``test_config.py``)
      - reads and writes of functions 1 to 7 get UR and are logged with cause 11, and nothing is written
    * - ``test_bar0_id_windows_and_side_read``
      - ``ID``, ``WINDOWS`` and ``SIDE``, one and two DW reads, partial byte enables and 10-bit tags with TC and attributes
+   * - ``test_transactions_pending_while_a_piece_is_outstanding``
+     - far latency 3,000 cycles: 50 cycles after the piece of a 16-DW read of host A leaves TX B, Transactions Pending reads 1 on side B, whose function sent the piece, and 0 on side A. It reads 0 on both once the piece has completed, and the same again with a piece that times out. Known failure, see ``dv/known_issues.txt``
+
+The model decodes a configuration read before it knows when pieces leave, so the scoreboard leaves Transactions Pending open in every configuration read, and only this test checks it, against ``Model.transactions_pending``.
 
 Posted writes (``test_posted.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,6 +259,8 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
      - the sequence of the 50,000 us test at 5,000 and 10 us, also marked skip. The 10 us test runs on both builds
    * - ``test_completion_in_quarantine_dropped_and_logged``
      - a completion for a timed-out piece during its quarantine is dropped, logged with cause 9 and counted
+   * - ``test_third_value_after_both_quarantined``
+     - for each host, reads that the far side never answers at T = 2 us and then T = 1 us, each answered before the next is sent, so only their two tags are in quarantine when T = 3 us is written. The next read must be answered more than 1,725 and at most 1,973 cycles after its piece. Known failure, see ``dv/known_issues.txt``
    * - ``test_multi_piece_timeout_one_answer_late_data_dropped``
      - one piece of a split read times out: exactly one answer, and the other pieces' late data dropped without a log
    * - ``test_timeout_not_early_on_reused_tag``
@@ -550,6 +556,30 @@ Credits (``test_credits.py``)
      - CPLH 2 to 4 and CPLD 1 to 3, returned slowly or held, with a full local completion queue of mixed completions with and without data. CPLD held at zero lets completions without data leave, and CPLH held at zero stops the class while posted writes keep leaving. Covers a local completion queue full and headers offered with exactly the credit they need.
    * - ``test_posted_credits_tight_mixed_sizes``
      - PH 1 to 3 and small PD windows with random writes of 1 DW to 256 bytes, including far MPS 128, and a write one credit short that leaves only once the credit that makes it fit returns
+
+Credit return across a link reset (``test_credit_return.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test gives one TX a credit window of a single TLP in one class and returns the credits of every TLP a few cycles after TX takes it. TX tready falls at the end of a TLP, so the next header of the class waits on the port, and the side of that TX then goes through a link down or hot reset. The controller returns credits only for TLPs whose headers it took. After the side is enumerated again and both hosts arm, the class must flow again. A failure prints the credits that the controller model holds free on the TX.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_posted_header_credit_after_hot_reset_side_a``, ``..._side_b``
+     - one posted header credit, 54-DW writes from the other host held on the header at a hot reset, then 8 writes that must all leave
+   * - ``test_completion_header_credit_after_link_down_side_b``, ``..._side_a``
+     - one completion header credit, an answer to the side's own read held on the header at a link down, then the re-enumeration and 8 reads that must be answered with data
+   * - ``test_piece_header_credit_after_hot_reset_side_b``, ``..._side_a``
+     - one non-posted header credit, a piece of the other host's read held on the header at a hot reset, then 8 reads through that side that must be answered with data
+   * - ``test_posted_data_credit_after_hot_reset``
+     - wide header credit and posted data credit for one 256-byte write on TX A, a 256-byte write held on the header at a hot reset of A, then a 16-DW write from host B that must leave
+   * - ``test_reenumeration_after_link_down_with_two_completion_credits``
+     - two completion header credits on TX B, held while idle so that an answer waits on the port with another behind it, then a link down of B. Every configuration request of the re-enumeration must complete
+
+All eight are known failures, see ``dv/known_issues.txt``. We ran them once with each window widened (PH 2, CPLH 2, NPH 2, PD 20, and CPLH 3 in the last test) and all eight passed on the same RTL, so the rest of each sequence holds once the credits of the dropped TLPs come back.
 
 Doorbells, scratchpads and MSI-X (``test_msg.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
