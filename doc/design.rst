@@ -388,7 +388,7 @@ All outputs are registered. ``x`` stands for ``a`` or ``b``.
      - from egr X, pulse when a TLP has waited past ``STALL_TIMEOUT`` with the link up, once until TX X takes a header or its link resets
    * - ``i_x_arm``, ``i_x_cause_clear``, ``i_x_dropped_clear``
      - 1 each
-     - from cfg X, register writes (``CONT_CTRL.ARM``, 1 to ``CONT_CAUSE`` bit 31, any write to ``CONT_DROPPED``)
+     - from cfg X, register writes (``CONT_CTRL.ARM``, 1 to ``CONT_CAUSE`` bit 31, any write to ``CONT_DROPPED``), five cycles after rx X took the write's last beat
    * - ``i_x_drop_rx``, ``i_x_drop_egr``
      - 1 each
      - a posted write dropped because of containment, at rx X ingress or by egr X, at most one per source per cycle
@@ -402,6 +402,14 @@ All outputs are registered. ``x`` stands for ``a`` or ``b``.
 Events are taken from the inputs registered once, so an event pulse comes two cycles after the input edge. ``tnb_top`` also gates ``o_rx_tready``, ``o_np_grant`` and ``o_tx_tvalid`` of a side with its raw link-state inputs (like the global reset), so no transfer is taken in the cycles before the units see the function reset.
 
 The drop pulses are registered before they reach the ``CONT_DROPPED`` adder, because the ones from rx follow the RX handshake and with it the raw link-state inputs. A drop therefore shows in ``CONT_DROPPED`` two cycles after its pulse. A register write to ``CONT_DROPPED`` clears the count together with the registered pulses, which came before it, so the drops of the write's own cycle are counted after the clear.
+
+The register writes are judged by the cycle rx took their last beat, not by the cycle their pulse arrives. A BAR0 write leaves S4 four cycles after its last beat is taken, because S1 to S3 never stall, S4 takes every TLP from S3 and the write's one payload beat reaches S4 with its header. cfg registers the pulse, so ``WRITE_LAG`` is 5. We keep the event pulses of the last five cycles (``late_event_r``) with the side and code of each, and every event among them was acted on after the arriving write was taken:
+
+- An arm pulse is dropped if any of them is set, so an arm write taken before the event is lost on both sides.
+- A record clear leaves the oldest of them recorded, with the first header offered from its acted-on cycle on (the last four offers are kept for this).
+- A ``CONT_DROPPED`` clear starts the count from the drops pulsed from that cycle on (the last three steps are kept).
+
+With no event among them the clears act as before, so a TLP handled at ingress ahead of a clear on the same RX is cleared with it. The lag is a property of the rx and cfg pipelines. A stage added between the RX handshake and the pulse must change ``WRITE_LAG`` and ``WRITE_LAG`` of ``tnb_cont_props``.
 
 The flush has finished once ``i_idle`` has been high for two cycles after the last event. A unit holds ``o_idle`` low in the cycle of each drop pulse, so the flush cannot finish before the last registered pulse has been added, and ``CONT_DROPPED`` is complete whenever ``CONT_STATUS`` bit 1 reads 1 (assertion ``a_flushed_counted``). Re-arm is registered and pulses ``o_epoch``.
 

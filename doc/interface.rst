@@ -767,7 +767,7 @@ The event record is the first event's ``CONT_CAUSE`` and the header of the first
 Re-arm
 ~~~~~~
 
-While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no window or peer TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. Configuration and BAR0 accesses, which are served while contained, do not hold it open, except in the two cycles after their header beat is taken on RX, before their BAR is matched. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
+While contained, a write of 1 to ``CONT_CTRL.ARM`` on side X sets the armed bit of side X in ``CONT_STATUS``. The write is taken in the cycle RX X takes its last beat, and one taken before the cycle an event is acted on is lost (see Ordering). The bridge re-arms in the first cycle in which both armed bits are set, neither side is in function reset, both links are up and the flush has finished (``CONT_STATUS`` bit 1). The flush has finished when no window or peer TLP received before the latest event or while contained is left in the receive pipelines, the queues or the egress stages, and no synthesized response is still owed. Configuration and BAR0 accesses, which are served while contained, do not hold it open, except in the two cycles after their header beat is taken on RX, before their BAR is matched. On re-arm both armed bits clear. An arm write while armed has no effect. TLPs received before re-arm, even those still in a receive pipeline at re-arm, are handled as while contained, so no write accepted before the event is delivered after re-arm.
 
 After an egress stall of side X, re-arm waits for the TLPs left to TX X (the TLP on its port, and the one that follows it as described above) to complete, because the partner takes their remaining beats, or for side X's link to go down, which cuts them. Every other TLP at side X's egress was dropped at the event, so nothing else there waits for TX X. The writes dropped behind that TLP are counted in ``CONT_DROPPED`` by the time the flush has finished.
 
@@ -824,5 +824,9 @@ Where two operations meet on one resource, the outcome is:
      - the TLP has started and is sent whole, unless the event is a link down or hot reset of that TX's side
    * - an arm write taken on RX before the cycle an event is acted on
      - lost, on either side
+   * - a clear of the event record (``CONT_CAUSE`` bit 31) and an event
+     - a clear taken on RX before the cycle the event is acted on comes first, so the event is recorded, with the header of the first TLP handled at ingress from that cycle on
+   * - a write to ``CONT_DROPPED`` and an event
+     - a write taken on RX before the cycle the event is acted on comes first, so the writes dropped from that cycle on are counted
    * - a peer write and an event in one cycle
      - the peer write is applied if it had reached the head of its queue before that cycle, otherwise it is dropped and counted

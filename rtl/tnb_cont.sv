@@ -58,6 +58,8 @@ module tnb_cont
   localparam int COUNTER_W = 32;
   localparam int DROP_SOURCES = 4;
   localparam int STEP_W = $clog2(DROP_SOURCES + 1);
+  localparam int WRITE_LAG = 5;  // RX last beat to the pulse from cfg
+  localparam int LATE_SUM_W = $clog2(DROP_SOURCES * (WRITE_LAG - 1) + 1);
 
   // CONT_STATUS AND CONT_CAUSE BITS
   localparam int STATUS_CONTAINED = 0;
@@ -212,8 +214,97 @@ module tnb_cont
     end
   end
 
+  // RECORDED HEADER
+  function automatic tlp_hdr_t recorded_hdr(input tlp_hdr_t hdr);
+    tlp_hdr_t result;
+    result = hdr;
+    if (hdr[0][31:29] inside {FMT_3DW, FMT_3DW_DATA}) begin
+      result[3] = '0;
+    end
+    return result;
+  endfunction
+
+  // EVENTS AFTER A REGISTER WRITE
+  // A write from cfg arrives WRITE_LAG cycles after RX took its last beat, so the event pulses of
+  // the last WRITE_LAG cycles were acted on after it was taken (bit 0 is the previous cycle). A
+  // clear keeps what such an event recorded, and the headers offered from its acted-on cycle on.
+  logic     [WRITE_LAG-1:0] late_event_r;
+  logic                     late_side_r    [  WRITE_LAG];
+  event_e                   late_code_r    [  WRITE_LAG];
+  logic     [WRITE_LAG-2:0] late_hdr_r;
+  tlp_hdr_t                 late_hdr_data_r[WRITE_LAG-1];
+  logic     [WRITE_LAG-1:0] after_event;
+  logic                     offer_valid;
+  tlp_hdr_t                 offer_hdr;
+  logic                     event_side;
+  event_e                   event_code;
+
+  assign event_side  = side_event[SIDE_A_BIT] ? SIDE_A : SIDE_B;
+  assign event_code  = side_event[SIDE_A_BIT] ? side_code[SIDE_A_BIT] : side_code[SIDE_B_BIT];
+  assign offer_valid = i_a_hdr_valid || i_b_hdr_valid;
+  assign offer_hdr   = i_a_hdr_valid ? recorded_hdr(i_a_hdr) : recorded_hdr(i_b_hdr);
+
+  // Bit n is set by an event pulse n + 1 or more cycles ago
+  always_comb begin
+    for (int lag = 0; lag < WRITE_LAG; lag++) begin
+      after_event[lag] = (late_event_r >> lag) != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_event_r <= '0;
+      late_hdr_r   <= '0;
+    end else begin
+      late_event_r <= {late_event_r[WRITE_LAG-2:0], event_now};
+      late_hdr_r   <= {late_hdr_r[WRITE_LAG-3:0], offer_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_side_r[0]     <= event_side;
+    late_code_r[0]     <= event_code;
+    late_hdr_data_r[0] <= offer_hdr;
+    for (int lag = 1; lag < WRITE_LAG; lag++) begin
+      late_side_r[lag] <= late_side_r[lag-1];
+      late_code_r[lag] <= late_code_r[lag-1];
+    end
+    for (int lag = 1; lag < WRITE_LAG - 1; lag++) begin
+      late_hdr_data_r[lag] <= late_hdr_data_r[lag-1];
+    end
+  end
+
+  // Oldest entries win
+  logic     late_cause_valid;
+  logic     late_cause_side;
+  event_e   late_cause_code;
+  logic     late_hdr_valid;
+  tlp_hdr_t late_hdr;
+
+  always_comb begin
+    late_cause_valid = 1'b0;
+    late_cause_side  = SIDE_A;
+    late_cause_code  = EVENT_NONE;
+    late_hdr_valid   = 1'b0;
+    late_hdr         = '0;
+    for (int lag = 0; lag < WRITE_LAG; lag++) begin
+      if (late_event_r[lag]) begin
+        late_cause_valid = 1'b1;
+        late_cause_side  = late_side_r[lag];
+        late_cause_code  = late_code_r[lag];
+      end
+    end
+    for (int lag = 0; lag < WRITE_LAG - 1; lag++) begin
+      if (late_hdr_r[lag] && after_event[lag+1]) begin
+        late_hdr_valid = 1'b1;
+        late_hdr       = late_hdr_data_r[lag];
+      end
+    end
+  end
+
   // ARMED AND CONTAINED
-  // An arm write in the cycle of an event is lost, and an arm write while armed does nothing
+  // An arm write taken before the cycle an event is acted on is lost, even when it arrives after
+  // the event, and an arm write while armed does nothing
   logic             contained_r;
   logic             contained_nxt;
   logic [SIDES-1:0] armed_r;
@@ -233,7 +324,7 @@ module tnb_cont
       contained_nxt = 1'b0;
       armed_nxt     = '0;
     end else if (contained_r) begin
-      armed_nxt = armed_r | arm_in;
+      armed_nxt = armed_r | (arm_in & {SIDES{!(|late_event_r)}});
     end
   end
 
@@ -293,17 +384,9 @@ module tnb_cont
   end
 
   // EVENT RECORD
-  // A clear and an event in one cycle leave the event recorded, because the clear comes first.
-  // Side A's event and header are taken before side B's.
-  function automatic tlp_hdr_t recorded_hdr(input tlp_hdr_t hdr);
-    tlp_hdr_t result;
-    result = hdr;
-    if (hdr[0][31:29] inside {FMT_3DW, FMT_3DW_DATA}) begin
-      result[3] = '0;
-    end
-    return result;
-  endfunction
-
+  // A clear keeps the first event acted on after RX took it, with the first header from that
+  // event on. A clear and an event in one cycle leave the event recorded, because the clear comes
+  // first. Side A's event and header are taken before side B's.
   logic     record_clear;
   logic     cause_valid_r;
   logic     cause_valid_nxt;
@@ -326,27 +409,22 @@ module tnb_cont
     hdr_nxt         = hdr_r;
 
     if (record_clear) begin
-      cause_valid_nxt = 1'b0;
-      cause_side_nxt  = SIDE_A;
-      cause_code_nxt  = EVENT_NONE;
-      hdr_valid_nxt   = 1'b0;
-      hdr_nxt         = '0;
+      cause_valid_nxt = late_cause_valid;
+      cause_side_nxt  = late_cause_side;
+      cause_code_nxt  = late_cause_code;
+      hdr_valid_nxt   = late_hdr_valid;
+      hdr_nxt         = late_hdr;
     end
 
     if (event_now && !cause_valid_nxt) begin
       cause_valid_nxt = 1'b1;
-      cause_side_nxt  = side_event[SIDE_A_BIT] ? SIDE_A : SIDE_B;
-      cause_code_nxt  = side_event[SIDE_A_BIT] ? side_code[SIDE_A_BIT] : side_code[SIDE_B_BIT];
+      cause_side_nxt  = event_side;
+      cause_code_nxt  = event_code;
     end
 
-    if (!hdr_valid_nxt) begin
-      if (i_a_hdr_valid) begin
-        hdr_valid_nxt = 1'b1;
-        hdr_nxt       = recorded_hdr(i_a_hdr);
-      end else if (i_b_hdr_valid) begin
-        hdr_valid_nxt = 1'b1;
-        hdr_nxt       = recorded_hdr(i_b_hdr);
-      end
+    if (offer_valid && !hdr_valid_nxt) begin
+      hdr_valid_nxt = 1'b1;
+      hdr_nxt       = offer_hdr;
     end
   end
 
@@ -369,11 +447,14 @@ module tnb_cont
   // CONT_DROPPED
   // The drop pulses are registered before the add, so the link-state inputs that gate them end
   // at flops. A clear discards the registered pulses, which belong to the cycle before it, and
-  // drops in the cycle of a clear are counted after the clear, as for the WC counters. A unit
-  // reports idle only after its last drop, so the count is complete once the flush has finished.
+  // drops in the cycle of a clear are counted after the clear, as for the WC counters. Drops
+  // pulsed from the acted-on cycle of an event after the clear was taken are kept. A unit reports
+  // idle only after its last drop, so the count is complete once the flush has finished.
   logic [DROP_SOURCES-1:0] drop_in;
   logic [DROP_SOURCES-1:0] drop_r;
   logic [      STEP_W-1:0] drop_step;
+  logic [      STEP_W-1:0] late_step_r   [WRITE_LAG-2];
+  logic [  LATE_SUM_W-1:0] late_sum;
   logic [     COUNTER_W:0] dropped_sum;
   logic [   COUNTER_W-1:0] dropped_r;
   logic [   COUNTER_W-1:0] dropped_nxt;
@@ -394,9 +475,32 @@ module tnb_cont
   assign dropped_clear = i_a_dropped_clear || i_b_dropped_clear;
   assign dropped_sum = {1'b0, dropped_r} + (COUNTER_W + 1)'(drop_step);
 
+  // The registered pulses are one cycle older than the steps of the event history
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int lag = 0; lag < WRITE_LAG - 2; lag++) begin
+        late_step_r[lag] <= '0;
+      end
+    end else begin
+      late_step_r[0] <= drop_step;
+      for (int lag = 1; lag < WRITE_LAG - 2; lag++) begin
+        late_step_r[lag] <= late_step_r[lag-1];
+      end
+    end
+  end
+
+  always_comb begin
+    late_sum = after_event[1] ? LATE_SUM_W'(drop_step) : '0;
+    for (int lag = 0; lag < WRITE_LAG - 2; lag++) begin
+      if (after_event[lag+2]) begin
+        late_sum = late_sum + LATE_SUM_W'(late_step_r[lag]);
+      end
+    end
+  end
+
   always_comb begin
     if (dropped_clear) begin
-      dropped_nxt = '0;
+      dropped_nxt = COUNTER_W'(late_sum);
     end else if (dropped_sum[COUNTER_W]) begin
       dropped_nxt = '1;
     end else begin
@@ -555,7 +659,10 @@ module tnb_cont
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flushed_r |-> drop_r == '0);
 
   a_dropped_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dropped_clear |=> dropped_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dropped_clear |=> dropped_r == COUNTER_W'($past(
+      late_sum
+  )));
 
   a_dropped_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -565,6 +672,41 @@ module tnb_cont
   ) + COUNTER_W'($past(
       drop_step
   )));
+
+  // A write taken before the cycle an event is acted on arms nothing after it, and a record
+  // clear taken before that cycle leaves the event and its first header recorded
+  for (genvar lag = 1; lag <= WRITE_LAG; lag++) begin : g_write_lag
+    a_no_arm_from_before_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        event_now, lag
+    ) |-> (armed_nxt & ~armed_r) == '0);
+
+    a_clear_keeps_later_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) record_clear && $past(
+        event_now, lag
+    ) |=> cause_valid_r);
+
+    a_clear_keeps_event_header :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        record_clear
+    ) && $past(
+        event_now, lag + 1
+    ) && $past(
+        offer_valid, lag
+    ) |-> hdr_valid_r);
+  end
+
+  // A drop in the cycle of the clear is added one cycle later
+  for (genvar lag = 2; lag <= WRITE_LAG; lag++) begin : g_drop_lag
+    a_dropped_clear_keeps_event_drops :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        dropped_clear
+    ) && $past(
+        event_now, lag + 1
+    ) && $past(
+        drop_in, lag
+    ) != '0 |-> dropped_r != '0);
+  end
 `endif
 
 endmodule

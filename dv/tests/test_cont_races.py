@@ -5,14 +5,15 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from tb.host import RequestAborted
 from tb.memory import Answer
 from tb.model import (
-    CFG_DEVICE_CONTROL, CONT_ARM, CYCLES_PER_US, DEVCTL_INITIATE_FLR, ERR_VALID, REG_CNT_REFUSED, REG_CNT_UNEXP_CPL,
-    REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_STATUS, REG_ERR_CAUSE, STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
+    CFG_DEVICE_CONTROL, CONT_ARM, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, CYCLES_PER_US, DEVCTL_INITIATE_FLR, ERR_VALID,
+    EVENT_FLR, EVENT_LINK_DOWN, REG_CNT_REFUSED, REG_CNT_UNEXP_CPL, REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED,
+    REG_CONT_STATUS, REG_ERR_CAUSE, STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
 )
 from tb.msg_model import ENTRY_CONTROL, REG_DB_STATUS, REG_MSIX_PBA, REG_PEER_DB_SET, VECTOR_MASKED, entry_offset
 from tb.scoreboard import EVENT_LATENCY
 from test_cont import (
     BOUND, Traffic, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_errors, clear_record,
-    first_cycle_access, place_offset, reenumerate, set_all_ones, start, wait_answers, with_context,
+    expected_cause, first_cycle_access, place_offset, reenumerate, set_all_ones, start, wait_answers, with_context,
 )
 from test_msg import Vectors, enable_doorbells, posted_write_tlp, read, settle
 from test_msg import start as msg_start
@@ -682,3 +683,97 @@ async def test_cont_status_flush_finished_while_side_down(dut):
     assert not status & (STATUS_CONTAINED | STATUS_ARMED["A"] | STATUS_ARMED["B"]), f"CONT_STATUS {status:#x} after re-arm"
     await after_rearm_traffic(env, writes=30, reads=8)
     assert not problems, "; ".join(problems)
+
+
+# ARM AND RECORD CLEAR AROUND AN EVENT
+def arm_and_clear_tlp(host):
+    """One two-DW BAR0 write of CONT_CTRL.ARM and CONT_CAUSE bit 31."""
+    address = host.bars[0] + REG_CONT_CTRL
+    tlp = host.memory_tlp(True, address)
+    tlp.address = address
+    tlp.data = bytearray(b"".join(value.to_bytes(4, "little") for value in (CONT_ARM, CONT_VALID)))
+    tlp.length = 2
+    tlp.first_be, tlp.last_be = 0xF, 0xF
+    return tlp
+
+
+@cocotb.test()
+@with_context
+async def test_arm_and_clear_taken_around_event(dut):
+    """While contained, host A arms and clears the record in one write, and side B gets an FLR a few cycles before
+    or after RX A takes the write's last beat. Taken before the cycle the event is acted on (the input edge plus
+    two), the arm is lost and the clear leaves the FLR recorded. Taken in that cycle or later, A stays armed and
+    the record reads empty."""
+    env = await start(dut, "arm_race_garnet", watchdog=600_000, tx_pause=0.0, rx_gaps=0.0)
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await env.cycles(200)
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await env.quiesce()
+    host = env.a.host
+
+    async def send_write(cycle):
+        await at_cycle(env, cycle)
+        tlp = arm_and_clear_tlp(host)
+        env.model.cont.pending = True
+        host.send(tlp)
+        return tlp
+
+    # Cycles from queueing the write to RX A taking its last beat, with RX A idle and no gaps
+    queued = env.cycle + 2
+    tlp = await send_write(queued)
+    await when(env, lambda: getattr(tlp, "rx_end", None) is not None, 200, "last beat of the calibration write")
+    lead = tlp.rx_end - queued
+    await env.cycles(100)
+    env.model.cont.pending = False
+    env.model.cont.armed = {"A": True, "B": False}
+    env.model.cont.cause, env.model.cont.failed, env.model.cont.header = 0, None, None
+
+    # offset is the edge that first samples the FLR input less the edge that takes the write's last beat. The
+    # input is driven in the cycle before the edge that samples it.
+    seen = set()
+    problems = []
+    for offset in range(-3, 5):
+        await env.cycles(7)
+        queued = env.cycle + 2
+        driven = queued + lead + offset - 1
+        if driven < queued:
+            queued, driven = 2 * queued - driven, queued
+            await at_cycle(env, driven)
+            env.fail({env.b: EVENT_FLR})
+            tlp = await send_write(queued)
+        else:
+            tlp = await send_write(queued)
+            await at_cycle(env, driven)
+            env.fail({env.b: EVENT_FLR})
+        env.model.cont.pending = True
+        sampled = driven + 1
+        await when(env, lambda: getattr(tlp, "rx_end", None) is not None, 200, "last beat of the write")
+        await env.cycles(80)
+        env.recover(env.b)
+        await reenumerate(env, env.b)
+        await env.quiesce()
+        actual = sampled - tlp.rx_end
+        seen.add(actual)
+        kept = actual <= -2
+        what = f"FLR input sampled {actual:+d} cycles from the last beat of the arm and clear write"
+        status = (await bar0(env.a, REG_CONT_STATUS))[0]
+        want = STATUS_CONTAINED | (STATUS_ARMED["A"] if kept else 0)
+        if status & 0xD != want:
+            problems.append(f"{what}: CONT_STATUS {status:#x}, expected bits 0, 2 and 3 as {want:#x}")
+        cause = (await bar0(env.a, REG_CONT_CAUSE))[0]
+        want = 0 if kept else expected_cause(EVENT_FLR, "B")
+        if cause & ~CONT_HAS_HEADER != want:
+            problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {want:#x}")
+        # The model cannot place the race, so it takes the outcome read back, checked above
+        env.model.cont.pending = False
+        env.model.cont.armed = {"A": bool(status & STATUS_ARMED["A"]), "B": False}
+        env.model.cont.cause = cause & 0x7
+        env.model.cont.failed = ("B" if cause & CONT_FAILED_B else "A") if cause & CONT_VALID else None
+        env.model.cont.header = None
+    assert not problems, "; ".join(problems)
+    assert {-2, -1, 0, 1, 2} <= seen, f"testbench: offsets {sorted(seen)} placed, the rule's edges missed"
+
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
