@@ -89,7 +89,6 @@ class Controller:
         self.infinite_signals = {kind: getattr(dut, f"i_{prefix}_fc_{kind}_infinite") for kind in CREDIT_CLASSES}
         self.ports = {port: getattr(dut, f"i_{prefix}_{port}") for port in ("link_up", "hot_reset", "flr")}
         self.restore_ports()
-        self.silent_resets = False  # a function reset may start unannounced (egress stall)
 
         self.initial = dict(DEFAULT_CREDITS)
         self.infinite = {kind: kind in ("cplh", "cpld") for kind in CREDIT_CLASSES}
@@ -370,11 +369,10 @@ class Controller:
     def step(self, cycle):
         """Sample both streams and the grant at one rising edge and update credits."""
         if self.np_grant.value.binstr == "1" and cycle > self.grant_mute:
+            # Unused grants are kept across a function reset begun by an egress stall, which the controller
+            # cannot see.
             self.grants += 1
-            if self.grants > MAX_UNUSED_GRANTS and self.silent_resets:
-                # the bridge forgot the unused grants in a reset the controller was not told of
-                self.grants = 1
-            elif self.grants > MAX_UNUSED_GRANTS:
+            if self.grants > MAX_UNUSED_GRANTS:
                 text = f"side {self.name} cycle {cycle}: {self.grants} unused NP grants, more than {MAX_UNUSED_GRANTS}"
                 self.env.scoreboard.error(text)
                 raise AssertionError(text)
