@@ -1,0 +1,283 @@
+import cocotb
+
+from tb.controller import DEFAULT_CREDITS
+from tb.model import (
+    CONT_ARM, CONT_HAS_HEADER, CONT_VALID, EVENT_FLR, MEMORY_WRITES, REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED,
+    REG_CONT_STATUS, STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED,
+)
+from test_cont import bar0, check_dropped, clear_record, expected_cause, place_offset, reenumerate, start, with_context
+from test_cont_races import at_cycle
+from test_msg import posted_write_tlp
+
+OFFSETS = (0, 1, 2, 3, 4, 6)  # cycles from the RX take of the writes to the rise of i_flr
+RESET_CYCLES = 80
+QUIET_CYCLES = 300  # after re-enumeration, time enough for a re-arm to show in CONT_STATUS
+FLUSH_LIMIT = 3_000
+PLACE = (0, 2)
+PROBE_OFFSET = 0x9_0000
+OLD_DROPS = 3  # writes dropped at ingress before the clear of CONT_DROPPED
+QUEUED = 4  # writes held at the egress by posted credit when the event comes
+ARMED_BITS = STATUS_ARMED["A"] | STATUS_ARMED["B"]
+
+
+# PLACING WRITES ON RX
+async def measure_leads(env):
+    """Cycles from the queueing of a two-beat BAR0 write to the RX take of its last beat, per side."""
+    sent = env.cycle + 4
+    await at_cycle(env, sent)
+    writes = {side.name: posted_write_tlp(side, REG_CONT_CTRL, [0]) for side in env.sides}
+    for side in env.sides:
+        side.host.send(writes[side.name])
+    await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in writes.values()), 400,
+                       "CONT_CTRL writes taken on RX")
+    env.leads = {name: tlp.rx_end - sent for name, tlp in writes.items()}
+    env.log.info("BAR0 writes taken on RX %s cycles after they were queued", env.leads)
+    await env.cycles(20)
+
+
+async def place_writes(env, writes):
+    """Queue the (side, TLP) pairs so that RX takes the last beat of every one in the same cycle, returned."""
+    target = env.cycle + 4 + max(env.leads.values())
+    for cycle, side, tlp in sorted(((target - env.leads[side.name], side, tlp) for side, tlp in writes),
+                                   key=lambda entry: entry[0]):
+        await at_cycle(env, cycle)
+        side.host.send(tlp)
+    return target
+
+
+def placement(writes, target, failed, offset, what):
+    """With i_flr rising in the cycle of the take, the failed side's RX is already held, so its write is cut."""
+    seen = [(side.name, getattr(tlp, "rx_end", None)) for side, tlp in writes]
+    cut = offset == 0 and failed.name
+    if any(cycle != target and not (name == cut and cycle is None) for name, cycle in seen):
+        return [f"{what}: testbench placed the writes in cycles {seen}, not all in cycle {target}"]
+    return []
+
+
+async def fail_at(env, failed, taken, offset):
+    """i_flr of the failed side rises offset cycles after cycle taken and falls RESET_CYCLES later."""
+    await at_cycle(env, taken + offset - 1)
+    env.fail({failed: EVENT_FLR})
+    await env.cycles(RESET_CYCLES)
+    env.recover(failed)
+
+
+# CONTAINED STATE
+async def wait_flushed(env, side, what):
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < FLUSH_LIMIT:
+        status = (await bar0(side, REG_CONT_STATUS))[0]
+        if status & STATUS_FLUSHED:
+            return status
+        await env.cycles(20)
+    raise AssertionError(f"{what}: flush not finished {FLUSH_LIMIT} cycles after the event{env.first_errors()}")
+
+
+async def settle_dropped(env, side):
+    value = (await bar0(side, REG_CONT_DROPPED))[0]
+    env.model.cont.settle_dropped(value)
+    env.scoreboard.settle_dropped()
+    return value
+
+
+async def contain_again(env, failed, clear=True):
+    """Back to a contained bridge after an FLR of the failed side, with nothing armed, whatever the round left."""
+    await env.rearm()
+    env.fail({failed: EVENT_FLR})
+    await env.cycles(RESET_CYCLES)
+    env.recover(failed)
+    await reenumerate(env, failed)
+    await env.quiesce()
+    await settle_dropped(env, failed.peer)
+    if clear:
+        await clear_record(env)
+    await wait_flushed(env, failed.peer, "contained again")
+
+
+async def contained_start(dut, seed, failed_name, clear=True):
+    env = await start(dut, seed, watchdog=900_000, tx_pause=0, rx_gaps=0)
+    failed = env.a if failed_name == "A" else env.b
+    env.fail({failed: EVENT_FLR})
+    await env.cycles(RESET_CYCLES)
+    env.recover(failed)
+    await reenumerate(env, failed)
+    await env.quiesce()
+    await check_dropped(env, failed.peer, "first FLR")
+    if clear:
+        await clear_record(env)
+    await wait_flushed(env, failed.peer, "first FLR")
+    await measure_leads(env)
+    return env, failed
+
+
+def scoreboard_problems(env):
+    try:
+        env.check()
+    except AssertionError as error:
+        return [str(error)]
+    return []
+
+
+# ARM WRITES BEFORE AN EVENT
+async def arm_round(env, failed, offset):
+    """Both hosts write CONT_CTRL.ARM, RX A and RX B take both last beats in cycle T, and i_flr of the failed
+    side rises in T + offset. Nobody arms after the event, so the bridge must stay contained with both armed
+    bits clear, and window writes of both hosts must be dropped. Returns the problems and whether the bridge
+    was left as the rules give."""
+    live = failed.peer
+    what = f"arm writes taken in cycle T, i_flr of side {failed.name} rising in T+{offset}"
+    await wait_flushed(env, live, what)
+    writes = [(side, posted_write_tlp(side, REG_CONT_CTRL, [CONT_ARM])) for side in env.sides]
+    taken = await place_writes(env, writes)
+    await fail_at(env, failed, taken, offset)
+    problems = placement(writes, taken, failed, offset, what)
+    await reenumerate(env, failed)
+    await env.cycles(QUIET_CYCLES)
+
+    clean = True
+    for side in env.sides:
+        status = (await bar0(side, REG_CONT_STATUS))[0]
+        if not status & STATUS_CONTAINED or status & ARMED_BITS:
+            problems.append(f"{what}: CONT_STATUS read by host {side.name} {status:#x}, expected contained with "
+                            f"bits 2 and 3 (armed) clear")
+            clean = False
+    cause = (await bar0(live, REG_CONT_CAUSE))[0]
+    want = expected_cause(EVENT_FLR, failed.name)
+    if cause & ~CONT_HAS_HEADER != want:
+        problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {want:#x} (bit 30 open)")
+
+    before = (await bar0(live, REG_CONT_DROPPED))[0]
+    marks = {side.name: len(side.ctrl.tx_log) for side in env.sides}
+    for side in env.sides:
+        side.host.window_write(PLACE[0], place_offset(PLACE, PROBE_OFFSET + 0x100 * offset), bytes(range(64)))
+    await env.quiesce()
+    crossed = [f"TX {side.name} cycle {cycle}: {tlp.summary()}" for side in env.sides
+               for cycle, tlp in side.ctrl.tx_log[marks[side.name]:]
+               if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES]
+    if crossed:
+        problems.append(f"{what}: window writes sent after the event crossed the bridge: {crossed[0]}")
+        clean = False
+    if clean:
+        dropped = await settle_dropped(env, live)
+        if dropped != before + len(env.sides):
+            problems.append(f"{what}: CONT_DROPPED {dropped} after one window write from each host, {before} before")
+        await clear_record(env)
+    else:
+        await contain_again(env, failed)
+    return problems
+
+
+async def arm_sweep(dut, seed, failed_name):
+    env, failed = await contained_start(dut, seed, failed_name)
+    problems = []
+    for offset in OFFSETS:
+        problems += await arm_round(env, failed, offset)
+    problems += scoreboard_problems(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
+
+
+@cocotb.test()
+@with_context
+async def test_arm_writes_before_flr_of_b(dut):
+    """A contained bridge whose flush has finished. Both hosts write ARM, RX A and RX B take both writes in one
+    cycle, and i_b_flr rises 0 to 6 cycles later: the bridge stays contained with both armed bits clear after
+    side B is enumerated again, and no window write crosses."""
+    await arm_sweep(dut, "arm_before_flr_b_heliotrope", "B")
+
+
+@cocotb.test()
+@with_context
+async def test_arm_writes_before_flr_of_a(dut):
+    """The same with i_a_flr."""
+    await arm_sweep(dut, "arm_before_flr_a_verdigris", "A")
+
+
+# CLEARS OF THE RECORD AND THE COUNT BEFORE AN EVENT
+@cocotb.test()
+@with_context
+async def test_cause_clear_before_flr_keeps_new_record(dut):
+    """The record holds an FLR of side B. A host writes 1 to CONT_CAUSE bit 31, RX takes it in cycle T, and
+    i_b_flr rises in T+0 to T+6. Whether the clear is applied before the event or lost, CONT_CAUSE must read
+    the FLR of side B afterwards, never an empty record. The clear is written by host A and by host B."""
+    env, failed = await contained_start(dut, "cause_clear_before_flr_gamboge", "B", clear=False)
+    problems = []
+    for writer in env.sides:
+        for offset in OFFSETS:
+            what = f"CONT_CAUSE clear from host {writer.name} taken in cycle T, i_b_flr rising in T+{offset}"
+            await wait_flushed(env, env.a, what)
+            writes = [(writer, posted_write_tlp(writer, REG_CONT_CAUSE, [CONT_VALID]))]
+            taken = await place_writes(env, writes)
+            await fail_at(env, failed, taken, offset)
+            problems += placement(writes, taken, failed, offset, what)
+            await reenumerate(env, failed)
+            await env.quiesce()
+            want = expected_cause(EVENT_FLR, failed.name)
+            seen = {}
+            for side in env.sides:
+                seen[side.name] = (await bar0(side, REG_CONT_CAUSE))[0]
+            wrong = {name: cause for name, cause in seen.items() if cause & ~CONT_HAS_HEADER != want}
+            if wrong:
+                problems.append(f"{what}: CONT_CAUSE " + ", ".join(f"{cause:#x} read by host {name}"
+                                                                   for name, cause in wrong.items())
+                                + f", expected {want:#x} (bit 30 open)")
+                await contain_again(env, failed, clear=False)
+            else:
+                await settle_dropped(env, env.a)
+    problems += scoreboard_problems(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
+
+
+@cocotb.test()
+@with_context
+async def test_dropped_clear_before_flr_keeps_new_count(dut):
+    """CONT_DROPPED holds the writes dropped at ingress while contained. The bridge re-arms, four writes from
+    host A wait for posted credit at TX B, a host writes 0 to CONT_DROPPED, RX takes it in cycle T, and i_b_flr
+    rises in T+0 to T+6, which drops the four writes. Whether the clear is applied before the event or lost,
+    CONT_DROPPED must count the four, so it reads the four alone or the four on top of the old count."""
+    env, failed = await contained_start(dut, "dropped_clear_before_flr_celadon", "B")
+    live = failed.peer
+    problems = []
+    for writer in env.sides:
+        for offset in OFFSETS:
+            what = f"CONT_DROPPED clear from host {writer.name} taken in cycle T, i_b_flr rising in T+{offset}"
+            await wait_flushed(env, live, what)
+            for number in range(OLD_DROPS):
+                live.host.window_write(PLACE[0], place_offset(PLACE, PROBE_OFFSET + 0x100 * number), bytes(64))
+            await env.quiesce()
+            old = await settle_dropped(env, live)
+            assert old == OLD_DROPS, f"{what}: CONT_DROPPED {old} after {OLD_DROPS} writes while contained"
+            await live.host.bar0_write(REG_CONT_CAUSE, [CONT_VALID])
+            await env.rearm()
+
+            failed.ctrl.set_credits(ph=0)
+            mark = len(failed.ctrl.tx_log)
+            base = PROBE_OFFSET + 0x1000 * (1 + offset)
+            queued = [live.host.window_write(PLACE[0], place_offset(PLACE, base + 0x100 * number), bytes(range(64)))
+                      for number in range(QUEUED)]
+            await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in queued), 1_000,
+                               f"{what}: writes taken on RX {live.name}")
+            await env.cycles(40)
+            writes = [(writer, posted_write_tlp(writer, REG_CONT_DROPPED, [0]))]
+            taken = await place_writes(env, writes)
+            await fail_at(env, failed, taken, offset)
+            failed.ctrl.set_credits(ph=DEFAULT_CREDITS["ph"])
+            problems += placement(writes, taken, failed, offset, what)
+            await reenumerate(env, failed)
+            await env.quiesce()
+
+            delivered = sum(1 for _, tlp in failed.ctrl.tx_log[mark:]
+                            if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES)
+            dropped = QUEUED - delivered
+            value = await settle_dropped(env, live)
+            if delivered:
+                problems.append(f"{what}: {delivered} write(s) held by credit reached TX {failed.name}")
+            if value not in (dropped, old + dropped):
+                problems.append(f"{what}: CONT_DROPPED {value}, expected {dropped} (clear applied) or "
+                                f"{old + dropped} (clear lost)")
+            cause = (await bar0(live, REG_CONT_CAUSE))[0]
+            want = expected_cause(EVENT_FLR, failed.name)
+            if cause & ~CONT_HAS_HEADER != want:
+                problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {want:#x} (bit 30 open)")
+            await clear_record(env)
+    problems += scoreboard_problems(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
