@@ -275,7 +275,6 @@ async def test_egress_stall_contains_and_live_host_keeps_access(dut):
     microseconds = 4
     await env.b.host.bar0_write(REG_STALL_TIMEOUT, [microseconds])
     await env.quiesce()
-    env.b.ctrl.silent_resets = True
     env.b.ctrl.hold_credits()
     env.model.cont.pending = True
     flow = Traffic(env, env.a, 60, 12, gap=(4, 10))
@@ -316,7 +315,6 @@ async def test_egress_stall_contains_and_live_host_keeps_access(dut):
     assert (await bar0(env.a, REG_ID))[0] == BAR0_ID_VALUE, "BAR0 of the live side unreadable after the stall"
     await check_record(env.a, 5, "B", "egress stall")
     env.b.ctrl.release_credits()
-    env.b.ctrl.silent_resets = False
     await env.cycles(200)
     await reenumerate(env, env.b)
     await check_dropped(env, env.a, "egress stall")

@@ -1,10 +1,11 @@
 import cocotb
-from cocotbext.pcie.core.tlp import TlpType
+from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
-from tb.env import LAYOUTS
+from tb.controller import MAX_UNUSED_GRANTS
+from tb.env import INITIATED_RESET_CYCLES, LAYOUTS
 from tb.host import RequestAborted
 from tb.model import (
-    CFG_BAR0, CFG_COMMAND, COMMAND_MASTER, COMMAND_MEMORY, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID,
+    CFG_BAR0, CFG_COMMAND, CFG_ID, COMMAND_MASTER, COMMAND_MEMORY, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID,
     EVENT_LINK_DOWN, EVENT_STALL, MASK32, MEMORY_WRITES, REG_CONT_CAUSE, REG_CONT_DROPPED, REG_CONT_STATUS,
     REG_STALL_TIMEOUT, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
 )
@@ -16,6 +17,7 @@ from test_cont import (
     register_read, segment_base, start, with_context,
 )
 from test_cont_events import poll_contained
+from test_cont_flr_queue import GrantWatch
 from test_msg import Vectors, msix_control
 
 CYCLES_PER_US = 575
@@ -29,6 +31,7 @@ MARKER = 0x5A17_0C3D
 SHORT_TAGS = 32  # far side with Extended Tag Field Enable clear
 TAG_SLACK = 64  # from a tag's release to the header of the piece that waits for it
 INTERRUPT_LIMIT = 4_000
+OLD_GRANT_READS = 8
 
 
 # STALL IN THE MIDDLE OF A WRITE
@@ -94,7 +97,6 @@ class MidWriteStall:
         far.ctrl.tx_pause(0)
         await env.quiesce()
         self.events_mark = self.events_view.mark()
-        far.ctrl.silent_resets = True
         stopper = cocotb.start_soon(self.far.ctrl.hold_tx_after(self.beats_taken, "the first write"))
         rng = env.rng
         host = self.near.host
@@ -259,7 +261,6 @@ class MidWriteStall:
         value = await check_dropped(env, self.near, what)
         assert value == self.dropped, \
             f"{what}: CONT_DROPPED {value}, expected {self.dropped} writes dropped behind the stalled one"
-        self.far.ctrl.silent_resets = False
         self.far.ctrl.tx_pause(0.3)
         await clear_record(env)
         mark = len(self.far.ctrl.tx_log)
@@ -593,3 +594,89 @@ async def test_stall_sends_chosen_piece_behind_last_beat(dut):
     env.log.info("%s: piece sent in cycle %d with tag %d, which left again in cycle %d", what, issued, piece.tag,
                  next(request.cycle for request in held if request.tag == piece.tag))
     await release_probe(env, what, held, handles)
+
+
+# GRANTS ACROSS THE STALL RESET
+class HeldRequests:
+    """Configuration reads that the stalled host queues on grants from before the event while its RX stream is
+    paused. RX takes them only after the function reset has ended, so the model decides them then."""
+
+    def __init__(self, env, side, count):
+        self.env = env
+        self.side = side
+        self.tlps = [side.host.config_tlp(TlpType.CFG_READ_0, CFG_ID) for _ in range(count)]
+        self.items = []
+        self.answers = {}
+        self.dispatch = env.dispatch
+        env.dispatch = self.hook
+
+    def hook(self, ctrl, frame, item):
+        if any(item.tlp is tlp for tlp in self.tlps):
+            self.items.append(item)
+            ctrl.queue_rx(frame, item.tlp)
+            return None
+        return self.dispatch(ctrl, frame, item)
+
+    def send(self):
+        ctrl = self.side.ctrl
+        ctrl.rx_gaps(0)
+        ctrl.source.pause = True
+        for tlp in self.tlps:
+            self.side.host.send(tlp)
+
+    def release(self):
+        """The model decides the reads in RX order, each gets its waiter, and RX B runs again."""
+        env = self.env
+        del env.dispatch
+        name = self.side.name
+        for item in self.items:
+            tlp = item.tlp
+            key = (int(tlp.requester_id), tlp.tag)
+            env.scoreboard.wait_completion(name, tlp.requester_id, tlp.tag,
+                                           lambda completion, key=key: self.answers.__setitem__(key, completion))
+            outcome = env.model.receive(name, item)
+            outcome.rx_tlp = tlp
+            outcome.source = name
+            env.scoreboard.expect(name, outcome)
+        self.side.ctrl.source.pause = False
+
+
+@cocotb.test()
+@with_context
+async def test_stall_requests_on_old_grants_after_reset(dut):
+    """TX B stops after the header of a write from A. Host B queues eight configuration reads on grants it
+    received before the stall, and its controller holds them until the stall's function reset has ended. The
+    controller never sees that reset, so it keeps its unused grants, and the bridge keeps counting them: the
+    reads are taken after the reset and answered once the partner resumes, and no controller ever holds more
+    than 32 unused grants."""
+    what = "requests on old grants across a stall of TX B"
+    env = await start(dut, "stall_old_grants_lapis", watchdog=600_000)
+    watch = GrantWatch(env)
+    stall = MidWriteStall(env, env.b, 1, mixed=False)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+
+    ctrl = env.b.ctrl
+    before = ctrl.grants
+    assert before >= OLD_GRANT_READS, f"{what}: controller B holds {before} unused grants before the stall"
+    requests = HeldRequests(env, env.b, OLD_GRANT_READS)
+    requests.send()
+    await env.cycles(1)
+    assert ctrl.grants == before - OLD_GRANT_READS and not ctrl.pending_np, \
+        f"{what}: controller B holds {ctrl.grants} unused grants after queueing {OLD_GRANT_READS} reads on {before}"
+    latest = await stall.stalled(what)
+    assert env.cycle > latest + INITIATED_RESET_CYCLES + 40, f"{what}: released in cycle {env.cycle}, too early"
+    queued = [tlp for tlp in requests.tlps if getattr(tlp, "rx_cycle", None) is not None]
+    assert not queued, f"{what}: {len(queued)} read(s) taken on RX B while the controller held them"
+
+    requests.release()
+    await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in requests.tlps), 1_000,
+                       f"{what}: reads taken on RX B after the reset")
+    await stall.resume_and_rearm(what, mark)
+    await env.wait_for(lambda: len(requests.answers) == OLD_GRANT_READS, 2_000, f"{what}: answers to the reads")
+    statuses = [None if completion is None else completion.status for completion in requests.answers.values()]
+    assert statuses == [CplStatus.SC] * OLD_GRANT_READS, f"{what}: reads answered with {statuses}"
+    watch.stop()
+    assert max(watch.most.values()) <= MAX_UNUSED_GRANTS, f"{what}: unused grants {watch.most}, more than {MAX_UNUSED_GRANTS}"
+    env.check()
