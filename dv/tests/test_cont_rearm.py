@@ -173,7 +173,7 @@ async def arm_sweep(dut, seed, failed_name):
     for offset in OFFSETS:
         problems += await arm_round(env, failed, offset)
     problems += scoreboard_problems(env)
-    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
 
 
 @cocotb.test()
@@ -224,7 +224,7 @@ async def test_cause_clear_before_flr_keeps_new_record(dut):
             else:
                 await settle_dropped(env, env.a)
     problems += scoreboard_problems(env)
-    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
 
 
 @cocotb.test()
@@ -280,4 +280,4 @@ async def test_dropped_clear_before_flr_keeps_new_count(dut):
                 problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {want:#x} (bit 30 open)")
             await clear_record(env)
     problems += scoreboard_problems(env)
-    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
