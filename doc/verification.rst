@@ -733,6 +733,10 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
      - the same read with TX B stopped on the write's last beat. The read gets one CA, and exactly its piece leaves TX B after the partner resumes, with side B's Requester ID from before the event. The far completer answers it, and once that completion has been taken on RX B, 32 held reads of 64 bytes must get all 32 tags within 2,000 cycles and before T has passed since the piece was sent.
    * - ``test_stall_condition_rearmed_by_link_down``
      - TX B stops after the header, and its partner keeps ``tready`` low through a link down and up of side B. ``CONT_CAUSE`` is cleared, and host B enables BAR0 and writes ``STALL_TIMEOUT`` again with three configuration completions waiting at its egress. A second stall event must be recorded from that write to 5 us after it (polled every 40 cycles), with a third MSI-X write on TX A. At that event TX B must present the first completion, a single beat, so when the partner resumes exactly the completions of the first two configuration writes leave TX B and the third is dropped.
+   * - ``test_stall_requests_on_old_grants_after_reset``
+     - TX B stops after the header with only the six writes behind it. Host B queues eight configuration reads on grants received before the stall while its RX stream is paused, and the model decides them when RX B is released after the function reset has ended. The reads must be taken then and answered with SC once the partner resumes, and neither controller may hold more than 32 unused grants.
+
+The controller model keeps its unused grants across the function reset that a stall starts, because that reset is not seen at the ports. Until the bridge keeps counting those grants too, every test of this module fails on a 33rd grant (``dv/known_issues.txt``).
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -853,6 +857,47 @@ The scoreboard judges every answer against the model. The test also checks that 
      - forty reads of all three kinds behind the write on each side
    * - ``test_flr_queue_fixed_queues``
      - the short rounds of all three kinds with nothing sent after the planned requests. The RTL assertion ``a_started_popped`` stops the simulation in this test (known issue), so it is marked skip in ``make test`` and runs when named with ``TESTCASE``
+
+Writes taken just before an event (``test_cont_rearm.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each round starts from a contained bridge whose last event has ended and whose flush has finished. The test measures once how many cycles a two-beat BAR0 write takes from its queueing to the RX take of its last beat, and then queues the writes of a round so that RX takes their last beats in one cycle T. ``i_flr`` of the failed side is first sampled 0, 1, 2, 3, 4 or 6 cycles after T and falls 80 cycles later, and the failed side is enumerated again. At offset 0 the failed side's RX is already held, so its own write is cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_arm_writes_before_flr_of_b``
+     - both hosts write ``CONT_CTRL.ARM`` and nobody arms after the event. ``CONT_STATUS`` read by both hosts must show contained with bits 2 and 3 clear, ``CONT_CAUSE`` the FLR of B, and one window write from each host must be dropped and counted
+   * - ``test_arm_writes_before_flr_of_a``
+     - the same with ``i_a_flr``
+   * - ``test_cause_clear_before_flr_keeps_new_record``
+     - the record holds an FLR of B, host A and then host B write 1 to ``CONT_CAUSE`` bit 31, and B fails again. Whether the clear is applied before the event or lost, both hosts must read the FLR of B
+   * - ``test_dropped_clear_before_flr_keeps_new_count``
+     - three writes dropped while contained, re-arm, four writes toward B held by posted credit, then a write of 0 to ``CONT_DROPPED`` from host A and then host B before the FLR of B. ``CONT_DROPPED`` must read 4, or 7 when the clear is lost, and the four writes never reach TX B
+
+Events behind started TLPs (``test_cont_after_event.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_peer_spads_behind_held_write_across_event``
+     - host X sends a 64-DW window write and two ``PEER_SPAD`` writes toward Y. TX Y takes the header of the window write and holds ``tready`` low, side X gets a hot reset or FLR 10, 40 or 70 cycles later (X alternating between A and B), and TX Y is released 40 cycles after the event. Both scratchpads of Y must hold their new values, ``CONT_DROPPED`` must read 0 and the record must show the event
+   * - ``test_peer_doorbell_behind_held_write_across_event``
+     - the same with one ``PEER_SPAD`` write and a ``PEER_DB_SET`` write, both sides with MSI-X enabled and the doorbell unmasked. The scratchpad and ``DB_STATUS`` must be set, and exactly one MSI-X write of the doorbell must leave TX Y, after the window write
+   * - ``test_pieces_after_requester_event_tx_ready``
+     - side A's Max_Read_Request_Size is 128 and host B reads 4 KB, so pieces leave TX A one a cycle with no backpressure. B's link down, hot reset or FLR input is first sampled 4, 9 or 15 cycles after the first piece. The change of the input counts from the edge before the one that samples it, so the event is acted on one edge after the sample, the piece presented there has begun and one more may follow. No piece may be presented later. Known issue, see ``dv/known_issues.txt``
+
+Requester FLR after an answer (``test_cont_answer_flr.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is alone in its module, because an RTL assertion that fails stops the simulation. Host B sends three 64-byte reads through its windows, and their answers leave TX B with ``tready`` low in half the cycles at random. ``i_b_flr`` rises 1 to 9 cycles after TX B takes the last beat of the first or second answer, three rounds per delay, and each round ends with re-enumeration and re-arm. Every assertion of the design must hold, every read must be answered with its data or not at all, and the scoreboard judges each completion against the model. Known issue, see ``dv/known_issues.txt``.
 
 Design review findings
 ----------------------

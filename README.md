@@ -109,7 +109,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
 - The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset and has one failing test in `dv/known_issues.txt`: with the other host's reads on the TX of the side that resets, a third piece of a split read from before the event starts on that TX after it, where the specification lets only one follow the piece that had begun with `tready` high, and it carries the side's Requester ID from before the reset.
 - The reference model decides a far completion in the cycle RX takes its header, from the state of that cycle, so a completion taken after a function reset of its side is judged with the reset Max_Payload_Size. It cannot see the cycle in which the function reset begins, so it takes a completion whose header RX takes in the three cycles after an FLR input rises or an Initiate Function Level Reset completion starts as discarded in the receive pipeline, and a completion dropped before the tag tracker leaves its piece to time out.
-- The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so in the stall tests a 33rd grant pulse still restarts the count.
+- The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so the controller keeps its unused grants across it, and the stall tests fail on a 33rd grant until the bridge keeps counting them (`dv/known_issues.txt`).
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 26 minutes here (1,540 s for the six checks on commit 3d8f7c1, 182 passed, none failed, three skipped, on a machine that was also running a layout), inside the half hour that CI aims at with coverage and formal, but the test stage alone is past ten minutes. In that run `make formal` took 5 minutes 17 seconds and `make mutants` 5 minutes 12 seconds.
 - `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, and in `test_stamp_wait_70_writes_mid_timeouts` a real completion held in the descriptor pick behind synthesized answers reached `tnb_ord` 6 numbers behind the write numbering. No test reached a lag of 64, where the hold described in the formal line above would begin, because one-piece reads time out at most 18 to a wheel step (doc/verification.rst, Completion behind a burst of timeouts).
