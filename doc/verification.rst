@@ -888,7 +888,7 @@ Events behind started TLPs (``test_cont_after_event.py``)
    * - test
      - checks
    * - ``test_peer_spads_behind_held_write_across_event``
-     - host X sends a 64-DW window write and two ``PEER_SPAD`` writes toward Y. TX Y takes the header of the window write and holds ``tready`` low, side X gets a hot reset or FLR 10, 40 or 70 cycles later (X alternating between A and B), and TX Y is released 40 cycles after the event. Both scratchpads of Y must hold their new values, ``CONT_DROPPED`` must read 0 and the record must show the event
+     - host X sends a 64-DW window write and two ``PEER_SPAD`` writes toward Y. TX Y takes the header of the window write and holds ``tready`` low, side X gets a hot reset or FLR 10, 40 or 70 cycles later (X alternating between A and B), and TX Y is released 40 cycles after the event. Both scratchpads of Y must hold their new values, ``CONT_DROPPED`` must read 0 and the record must show the event. The test tells the scoreboard of every header taken on TX, so the model applies a peer write once the posted writes ahead of it have started rather than finished
    * - ``test_peer_doorbell_behind_held_write_across_event``
      - the same with one ``PEER_SPAD`` write and a ``PEER_DB_SET`` write, both sides with MSI-X enabled and the doorbell unmasked. The scratchpad and ``DB_STATUS`` must be set, and exactly one MSI-X write of the doorbell must leave TX Y, after the window write
    * - ``test_pieces_after_requester_event_tx_ready``

@@ -369,6 +369,18 @@ class Scoreboard:
             msg.queue(op, self.posted_total[peer], self.posted_seen[peer])
         msg.release_pending(name)
 
+    def header_taken(self, name, data):
+        """TX name took the header beat data. A forwarded write has started with it, so the peer writes queued
+        behind it are applied, although its payload beats may still be waiting."""
+        dwords = [(data >> (32 * index)) & 0xFFFF_FFFF for index in range(4)]
+        fmt, kind = dwords[0] >> 29, dwords[0] >> 24 & 0x1F
+        if (fmt, kind) not in MEMORY_WRITES:
+            return
+        address = (dwords[2] << 32 | dwords[3]) if fmt & 1 else dwords[2]
+        if address & ~0x3 in self.model.msg.addresses[name]:
+            return
+        self.model.msg.apply_due(name, self.posted_seen[name] + 1)
+
     def message_write(self, name, tlp, cycle):
         """Take an MSI-X write off TX name; False for any other write."""
         msg = self.model.msg
