@@ -58,7 +58,7 @@ module tnb_cont
   localparam int COUNTER_W = 32;
   localparam int DROP_SOURCES = 4;
   localparam int STEP_W = $clog2(DROP_SOURCES + 1);
-  localparam int WRITE_LAG = 5;  // RX last beat to the pulse from cfg
+  localparam int WRITE_LAG = CONT_WRITE_LAG;
   localparam int LATE_SUM_W = $clog2(DROP_SOURCES * (WRITE_LAG - 1) + 1);
 
   // CONT_STATUS AND CONT_CAUSE BITS

@@ -71,6 +71,7 @@ package tnb_pkg;
   // CONTAINMENT
   localparam int US_CYCLES = 575;  // clock cycles per microsecond
   localparam int FUNC_RESET_CYCLES = 16;  // function reset of Initiate FLR or stall
+  localparam int CONT_WRITE_LAG = 5;  // RX last beat of a BAR0 write to its pulse at tnb_cont
   localparam int STALL_US_W = 16;
 
   typedef enum logic [2:0] {

@@ -1146,6 +1146,17 @@ module tnb_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // tnb_cont orders these writes with events by this fixed lag from the RX handshake
+  a_a_cont_write_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_arm || a_cause_clear || a_dropped_clear |->
+      $past(i_a_rx_tvalid && o_a_rx_tready && i_a_rx_tlast, CONT_WRITE_LAG));
+
+  a_b_cont_write_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_arm || b_cause_clear || b_dropped_clear |->
+      $past(i_b_rx_tvalid && o_b_rx_tready && i_b_rx_tlast, CONT_WRITE_LAG));
+
   a_link_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_a_link_up, i_a_hot_reset, i_a_flr, i_b_link_up, i_b_hot_reset, i_b_flr}
