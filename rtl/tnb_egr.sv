@@ -118,6 +118,7 @@ module tnb_egr
   logic grant_block;
   logic local_flush;
   logic posted_free;
+  logic posted_started;
   logic forwarded_free;
   logic decide;
 
@@ -182,6 +183,7 @@ module tnb_egr
       .i_pld_valid      (i_pld_valid),
       .i_pld_data       (i_pld_data[63:0]),
       .i_pld_free       (posted_free),
+      .i_writes_started (posted_started),
       .o_pld_pop        (posted_pld_pop),
       .o_retire         (posted_drop_retire),
       .o_drop           (posted_drop),
@@ -436,6 +438,7 @@ module tnb_egr
       .o_cut_retire    (cut_retire),
       .o_discard_retire(discard_retire),
       .o_posted_free   (posted_free),
+      .o_posted_started(posted_started),
       .o_forwarded_free(forwarded_free),
       .o_waiting       (tx_waiting),
       .o_window_busy   (tx_window_busy)

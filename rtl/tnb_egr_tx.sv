@@ -44,6 +44,7 @@ module tnb_egr_tx
     output logic o_cut_retire,
     output logic o_discard_retire,
     output logic o_posted_free,  // no chosen write owes FIFO beats
+    output logic o_posted_started,  // every chosen write has started
     output logic o_forwarded_free,
     output logic o_waiting,  // a TLP is chosen or its header waits
     output logic o_window_busy
@@ -422,6 +423,8 @@ module tnb_egr_tx
   // its header still waits there.
   assign o_posted_free = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
       !(act_valid_r && !act_inline_r && !act_fcpl_r) && !out_posted_header && !skid_posted_header;
+  assign o_posted_started = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
+      !out_posted_header && !skid_posted_header;
   assign o_forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
       !(act_valid_r && !act_inline_r && act_fcpl_r);
 
