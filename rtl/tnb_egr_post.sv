@@ -13,6 +13,7 @@ module tnb_egr_post
     input  logic                       i_pld_valid,
     input  logic       [         63:0] i_pld_data,        // lanes 0 and 1 of the payload head
     input  logic                       i_pld_free,        // no granted write still owes FIFO beats
+    input  logic                       i_writes_started,  // every granted write has started
     output logic                       o_pld_pop,         // beat of a dropped write or a marker
     output logic                       o_retire,          // dropped write or marker retired
     output logic                       o_drop,
@@ -194,10 +195,12 @@ module tnb_egr_post
   logic head_valid;
   logic head_marked;
   logic head_drop;
-  logic consume;
+  logic head_marker;
+  logic leave;
 
   assign head_drop = head_marked && !(head.second_part && part2_live_r) &&
       !(head.marker && marker_live_r);
+  assign head_marker = head_valid && head.marker && !head_drop;
 
   tnb_egr_stage #(
       .WIDTH(ENTRY_W)
@@ -208,7 +211,7 @@ module tnb_egr_post
       .i_entry          (incoming),
       .i_need_dw        (incoming_length),
       .o_ready          (ready),
-      .i_grant          (i_grant || consume),
+      .i_grant          (i_grant || leave),
       .i_flush          (1'b0),
       .i_mark_in        (part2_push ? part2_mark_r : i_desc.drop),
       .i_mark           (i_event),
@@ -219,27 +222,85 @@ module tnb_egr_post
       .o_need_dw_granted(o_need_dw_granted)
   );
 
-  // DROPS AND MARKERS
-  // A dropped write or a marker pops its beats only after every granted write has popped its own,
-  // so the payload FIFO is read in order. One beat per cycle, one write at a time.
-  logic               engine_head;
-  logic               engine_go;
-  logic               engine_last;
-  logic [BEATS_W-1:0] engine_count_r;  // beats of the head popped so far
-  logic [BEATS_W-1:0] engine_count_nxt;
+  // MARKERS
+  // A marker is applied as soon as it is at the head and every write granted before it has
+  // started, even if such a write still owes payload beats. No event drops it after that. Its DWs
+  // sit in the payload FIFO behind those beats, so it waits in the due queue until its beat comes
+  // up. The writes behind it are not offered before the due queue is empty, because their payload
+  // follows the marker beats.
+  //
+  // Every due marker is still unretired, and ord keeps fewer than 2**(ARRIVAL_W-1) posted
+  // writes unretired, so the due queue never fills.
+  localparam int DUE_DEPTH = 2 ** (ARRIVAL_W - 1);
+  localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
 
-  assign engine_head = head_valid && (head_drop || head.marker);
-  assign engine_go = engine_head && i_pld_free && i_pld_valid;
-  assign engine_last = (engine_count_r + 1'b1 == head.beats);
-  assign consume = engine_go && engine_last;
-  assign engine_count_nxt = consume ? '0 : engine_go ? engine_count_r + 1'b1 : engine_count_r;
+  typedef struct packed {
+    logic [BAR0_DW_W-1:0] dw;
+    logic [1:0]           dw_en;
+  } due_t;
+
+  logic                   apply;
+  logic                   apply_now;  // applied with its beat read in the same cycle
+  logic                   due_push;
+  logic                   due_pop;
+  logic                   due_valid;
+  logic                   due_full;
+  due_t                   due_head;
+  logic [DUE_COUNT_W-1:0] unused_due_count;
+  logic [DUE_COUNT_W-1:0] unused_due_free;
+  logic                   quiet_r;  // this side failed, due markers leave its registers alone
+  logic                   quiet_nxt;
+  logic                   quiet;
+  due_t                   due_entry;
+
+  assign apply = head_marker && i_writes_started;
+  assign apply_now = apply && !due_valid && i_pld_free && i_pld_valid;
+  assign due_push = apply && !apply_now;
+  assign due_pop = due_valid && i_pld_free && i_pld_valid;
+  assign due_entry = '{dw: head.marker_dw, dw_en: head.marker_dw_en};
+
+  tnb_fifo #(
+      .WIDTH($bits(due_t)),
+      .DEPTH(DUE_DEPTH)
+  ) u_due (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (due_push),
+      .i_data (due_entry),
+      .i_pop  (due_pop),
+      .o_valid(due_valid),
+      .o_data (due_head),
+      .o_full (due_full),
+      .o_count(unused_due_count),
+      .o_free (unused_due_free)
+  );
+
+  // A marker kept when this side fails was applied before its function reset, which clears what
+  // it wrote. Its beat is still read later, after that reset may have ended, so it is discarded.
+  assign quiet = quiet_r || (i_event && i_fail);
+  assign quiet_nxt = (i_event && i_fail) || (quiet_r && (due_valid || marker_live_r));
+
+  // DROPS
+  // A dropped write pops its beats only after every granted write and every due marker has
+  // popped its own, so the payload FIFO is read in order. One beat per cycle, one write at a time.
+  logic               drop_go;
+  logic               drop_last;
+  logic               drop_done;
+  logic [BEATS_W-1:0] drop_count_r;  // beats of the head popped so far
+  logic [BEATS_W-1:0] drop_count_nxt;
+
+  assign drop_go = head_valid && head_drop && !due_valid && i_pld_free && i_pld_valid;
+  assign drop_last = (drop_count_r + 1'b1 == head.beats);
+  assign drop_done = drop_go && drop_last;
+  assign drop_count_nxt = drop_done ? '0 : drop_go ? drop_count_r + 1'b1 : drop_count_r;
+  assign leave = drop_done || apply;
 
   always_comb begin
     part2_live_nxt = part2_live_r;
     if (i_grant && head.first_part) begin
       part2_live_nxt = 1'b1;
     end
-    if ((i_grant || consume) && head.second_part) begin
+    if ((i_grant || leave) && head.second_part) begin
       part2_live_nxt = 1'b0;
     end
     if (i_event && i_fail) begin
@@ -247,10 +308,10 @@ module tnb_egr_post
     end
 
     marker_live_nxt = marker_live_r;
-    if (i_event && head_valid && head.marker && !head_drop) begin
+    if (i_event && head_marker) begin
       marker_live_nxt = 1'b1;
     end
-    if (consume) begin
+    if (leave) begin
       marker_live_nxt = 1'b0;
     end
 
@@ -264,28 +325,30 @@ module tnb_egr_post
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      engine_count_r <= '0;
-      part2_live_r   <= 1'b0;
-      marker_live_r  <= 1'b0;
-      part2_mark_r   <= 1'b0;
+      drop_count_r  <= '0;
+      part2_live_r  <= 1'b0;
+      marker_live_r <= 1'b0;
+      part2_mark_r  <= 1'b0;
+      quiet_r       <= 1'b0;
     end else begin
-      engine_count_r <= engine_count_nxt;
-      part2_live_r   <= part2_live_nxt;
-      marker_live_r  <= marker_live_nxt;
-      part2_mark_r   <= part2_mark_nxt;
+      drop_count_r  <= drop_count_nxt;
+      part2_live_r  <= part2_live_nxt;
+      marker_live_r <= marker_live_nxt;
+      part2_mark_r  <= part2_mark_nxt;
+      quiet_r       <= quiet_nxt;
     end
   end
 
-  assign o_pld_pop      = engine_go;
-  assign o_retire       = consume && head.retire;
-  assign o_drop         = consume && head.retire && head_drop;
-  assign o_marker_valid = consume && head.marker && !head_drop;
-  assign o_marker_dw    = head.marker_dw;
-  assign o_marker_dw_en = head.marker_dw_en;
+  assign o_pld_pop      = drop_go || apply_now || due_pop;
+  assign o_retire       = (drop_done && head.retire) || apply_now || due_pop;
+  assign o_drop         = drop_done && head.retire;
+  assign o_marker_valid = (apply_now || due_pop) && !quiet;
+  assign o_marker_dw    = due_valid ? due_head.dw : head.marker_dw;
+  assign o_marker_dw_en = due_valid ? due_head.dw_en : head.marker_dw_en;
   assign o_marker_data  = i_pld_data;
-  assign o_advance      = consume;
-  assign o_empty        = !head_valid && !part2_wait_r;
-  assign o_stage_valid  = head_valid && !head_drop && !head.marker;
+  assign o_advance      = leave;
+  assign o_empty        = !head_valid && !part2_wait_r && !due_valid;
+  assign o_stage_valid  = head_valid && !head_drop && !head.marker && !due_valid;
 
   // SECOND PART
   always_comb begin
@@ -350,18 +413,21 @@ module tnb_egr_post
       (i_desc.length == LENGTH_W'(1) || i_desc.length == LENGTH_W'(2)));
 
   a_grant_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_stage_valid && !consume);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_stage_valid && !leave);
 
   a_no_grant_at_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> !i_grant);
 
-  a_engine_beat_ready :
+  a_beat_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      engine_head && i_pld_free |-> i_pld_valid);
+      (due_valid || apply || (head_valid && head_drop)) && i_pld_free |-> i_pld_valid);
 
-  a_engine_count_in_range :
+  a_drop_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      engine_count_r != '0 |-> engine_head && engine_count_r < head.beats);
+      drop_count_r != '0 |-> head_valid && head_drop && drop_count_r < head.beats);
+
+  a_free_after_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pld_free |-> i_writes_started);
 
   a_drop_retires :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> o_retire);
@@ -390,6 +456,54 @@ module tnb_egr_post
   a_part2_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       part2_push |-> part2_length_r >= LENGTH_W'(1) && part2_length_r <= LENGTH_W'(SPLIT_DW));
+
+  // Markers
+  a_marker_shape_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && head.marker |-> head.retire && head.beats == BEATS_W'(1));
+
+  a_marker_behind_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && head.marker && !i_writes_started |-> !leave);
+
+  a_marker_applied_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && head.marker && !head_drop && i_writes_started |-> leave);
+
+  a_marker_kept_at_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event && head_marker && !leave |=> head_marker);
+
+  a_due_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_push |-> !due_full);
+
+  a_due_beats_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pld_pop && due_valid |-> due_pop);
+
+  a_due_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      due_valid && !due_pop |=> due_valid && $stable(
+      due_head
+  ));
+
+  a_no_write_past_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      due_valid |-> !o_stage_valid && !i_grant);
+
+  a_marker_retires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apply_now || due_pop |-> o_retire && !o_drop);
+
+  a_marker_new_at_event_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event && !(head_marker && !leave) |=> !head_marker);
+
+  a_failed_side_untouched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event && i_fail |-> !o_marker_valid);
+
+  a_quiet_until_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && (due_valid || marker_live_r) |=> quiet_r && !o_marker_valid);
 `endif
 
 endmodule
