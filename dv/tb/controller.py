@@ -450,6 +450,8 @@ class Controller:
         if not self.tx_beats:
             self.tx_limits = dict(self.limit)
             self.tx_start = cycle
+            header = [(data_value >> (32 * n)) & 0xFFFFFFFF for n in range(4)]
+            self.env.scoreboard.header_taken(self.name, header)
         self.tx_beats.append((data_value, keep_value))
         if self.tx_bus.tlast.value.binstr == "1":
             beats, self.tx_beats = self.tx_beats, []

@@ -4,7 +4,7 @@ from collections import Counter, deque
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
 from .model import LOCKED_READS, MEMORY_READS, MEMORY_WRITES
-from .tlp_stream import apply_care, tlp_diff
+from .tlp_stream import apply_care, header_dwords_to_bytes, tlp_diff, TnbTlp
 
 SEARCH_DEPTH = 64
 # Edges from the one that samples an event's input to the last at which a TX header still counts as started.
@@ -90,6 +90,7 @@ class Scoreboard:
         self.posted = {"A": deque(), "B": deque()}
         self.posted_total = {"A": 0, "B": 0}  # writes predicted on each TX
         self.posted_seen = {"A": 0, "B": 0}  # writes seen on each TX
+        self.posted_started = {"A": 0, "B": 0}  # writes whose header each TX has taken
         self.completions = {"A": {}, "B": {}}
         self.waiters = {"A": {}, "B": {}}
         self.messages_expected = {"A": Counter(), "B": Counter()}
@@ -169,7 +170,7 @@ class Scoreboard:
             return
         self.memories[name].write(tlp)
         self.posted_seen[name] += 1
-        self.model.msg.apply_due(name, self.posted_seen[name])
+        self.model.msg.apply_due(name, self.started(name))
         if self.optional[name] and self.observe_optional_write(name, tlp, cycle):
             return
         queue = self.posted[name]
@@ -366,20 +367,25 @@ class Scoreboard:
         msg = self.model.msg
         peer = self.model.peer(name)
         for op in outcome.peer_writes:
-            msg.queue(op, self.posted_total[peer], self.posted_seen[peer])
+            msg.queue(op, self.posted_total[peer], self.started(peer))
         msg.release_pending(name)
 
-    def header_taken(self, name, data):
-        """TX name took the header beat data. A forwarded write has started with it, so the peer writes queued
-        behind it are applied, although its payload beats may still be waiting."""
-        dwords = [(data >> (32 * index)) & 0xFFFF_FFFF for index in range(4)]
-        fmt, kind = dwords[0] >> 29, dwords[0] >> 24 & 0x1F
-        if (fmt, kind) not in MEMORY_WRITES:
+    def started(self, name):
+        """Writes counted as started on TX name. A write dropped behind the event counts once it is given up."""
+        return max(self.posted_started[name], self.posted_seen[name])
+
+    def header_taken(self, name, dwords):
+        """TX name took a header beat. A posted write other than an MSI-X write has started, so the peer writes
+        behind it are applied now (interface specification, Doorbells, scratchpads and MSI-X)."""
+        size = 4 if dwords[0] >> 29 & 1 else 3
+        try:
+            header = TnbTlp.unpack_header(header_dwords_to_bytes(dwords[:size]))
+        except Exception:  # unknown Fmt and Type, reported when the TLP ends
             return
-        address = (dwords[2] << 32 | dwords[3]) if fmt & 1 else dwords[2]
-        if address & ~0x3 in self.model.msg.addresses[name]:
+        if (header.fmt, header.type) not in MEMORY_WRITES or self.model.msg.is_msix(name, header):
             return
-        self.model.msg.apply_due(name, self.posted_seen[name] + 1)
+        self.posted_started[name] = self.started(name) + 1
+        self.model.msg.apply_due(name, self.posted_started[name])
 
     def message_write(self, name, tlp, cycle):
         """Take an MSI-X write off TX name; False for any other write."""

@@ -39,31 +39,6 @@ async def recover_and_rearm(env, failed, what):
 
 
 # PEER WRITES BEHIND A WRITE HELD MID-TLP
-class HeaderWatch:
-    """Tells the scoreboard of every header beat taken on TX, so that the model applies a peer write once the
-    posted writes ahead of it have started, not once they have finished."""
-
-    def __init__(self, env):
-        self.hooks = []
-        for side in env.sides:
-            ctrl = side.ctrl
-            sample = ctrl.sample_tx
-
-            def hook(cycle, ctrl=ctrl, sample=sample, name=side.name):
-                bus = ctrl.tx_bus
-                taken = bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1"
-                if taken and not ctrl.tx_beats and ctrl.tx_discard is None and bus.tdata.value.is_resolvable:
-                    env.scoreboard.header_taken(name, bus.tdata.value.integer)
-                sample(cycle)
-
-            ctrl.sample_tx = hook
-            self.hooks.append(ctrl)
-
-    def close(self):
-        for ctrl in self.hooks:
-            del ctrl.sample_tx
-
-
 class HeldPeerWrites:
     """Host X sends a 64-DW window write toward side Y and peer writes behind it. TX Y takes the header of the
     window write and then holds tready low, side X fails, and TX Y is released. Every peer write reached the head
@@ -152,7 +127,6 @@ class HeldPeerWrites:
 
 async def held_peer_sweep(dut, seed, doorbell):
     env = await start(dut, seed, watchdog=900_000)
-    watch = HeaderWatch(env)
     problems = []
     views = {}
     if doorbell:
@@ -163,7 +137,6 @@ async def held_peer_sweep(dut, seed, doorbell):
         for index, delay in enumerate(HOLD_DELAYS):
             near = env.a if index % 2 == 0 else env.b
             problems += await HeldPeerWrites(env, near, code, delay, doorbell).run(views)
-    watch.close()
     problems += scoreboard_problems(env)
     assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems[:8])
 
