@@ -7,11 +7,15 @@ from tb.model import (
     REG_STALL_TIMEOUT, STATUS_ARMED, STATUS_CONTAINED, BAR0_ID_VALUE,
 )
 from tb.memory import Answer
+from tb.msg_model import REG_DB_STATUS, REG_PEER_DB_SET, REG_PEER_SPAD, REG_SPAD, SPADS
+from tb.scoreboard import EVENT_LATENCY
 from tb.tlp_stream import TnbTlp, header_dwords
 from test_cont import (
     BOUND, PAGE, SEGMENTS, Traffic, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_errors,
-    clear_record, fail_in_traffic, place_offset, read_record, reenumerate, start, wait_answers, with_context,
+    clear_record, fail_in_traffic, place_offset, read_record, reenumerate, segment_base, start, wait_answers,
+    with_context,
 )
+from test_msg import Vectors, enable_doorbells, posted_write_tlp, read, settle
 
 CYCLES_PER_US = 575
 UNPROGRAMMED = (0, 200)  # window 0 segment never programmed by the tests
@@ -322,6 +326,125 @@ async def test_egress_stall_contains_and_live_host_keeps_access(dut):
     await env.rearm()
     await after_rearm_traffic(env, writes=10, reads=4)
 
+
+
+# PEER WRITES BEHIND A WRITE HELD ON TX
+HELD_PLACE = (0, 2)
+HELD_OFFSET = 0x8_0000  # above the pages that Traffic writes, so the held write is told apart on TX
+HELD_BYTES = 256  # a 64-DW write, header and four payload beats
+DOORBELL = 5
+EVENT_NAMES = {1: "link down", 2: "hot reset", 3: "FLR"}
+
+
+class HeldPeerRound:
+    """Host X sends a 64-DW window write toward side Y, then PEER_SPAD writes and a PEER_DB_SET ring. TX Y takes
+    the window write's header and then holds tready low, an event of the failed side comes delay cycles after
+    that header, and TX Y is released. Every peer write reached the head of its queue once the window write
+    had started, so none is dropped or counted. With side X failed they are applied and the ring raises its
+    MSI-X write behind the window write. With side Y failed its function reset leaves its registers clear."""
+
+    def __init__(self, env, near, failed, code, delay, count, view):
+        self.env = env
+        self.near = near
+        self.far = near.peer
+        self.failed = failed
+        self.code = code
+        self.delay = delay
+        self.view = view
+        rng = env.rng
+        self.values = {number: rng.getrandbits(32) | 1 for number in rng.sample(range(SPADS), count)}
+        self.what = (f"{count} peer writes and a ring behind a write held on TX {self.far.name}, "
+                     f"{EVENT_NAMES[code]} of side {failed.name} {delay} cycles after its header")
+        self.mark = 0
+
+    def window_write(self, tlp):
+        return tlp.address == segment_base(self.near, *HELD_PLACE) + HELD_OFFSET
+
+    async def hold_and_fail(self):
+        env = self.env
+        near, far = self.near, self.far
+        await far.host.bar0_write(REG_DB_STATUS, [1 << DOORBELL])
+        far.ctrl.tx_pause(0)
+        await settle(env)
+        self.mark = self.view.mark()
+        stopper = cocotb.start_soon(far.ctrl.hold_tx_after(1, f"{self.what}: the window write"))
+        data = bytes(env.rng.getrandbits(8) for _ in range(HELD_BYTES))
+        near.host.window_write(HELD_PLACE[0], place_offset(HELD_PLACE, HELD_OFFSET), data)
+        peers = [posted_write_tlp(near, REG_PEER_SPAD + 4 * number, [value]) for number, value in self.values.items()]
+        peers.append(posted_write_tlp(near, REG_PEER_DB_SET, [1 << DOORBELL]))
+        for tlp in peers:
+            near.host.send(tlp)
+        await stopper
+        header = env.cycle
+        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers), 1_000,
+                           f"{self.what}: peer writes taken on RX {near.name}")
+        assert env.cycle < header + self.delay, \
+            f"{self.what}: the peer writes were taken on RX {near.name} only in cycle {env.cycle}, after the event"
+        await env.cycles(header + self.delay - env.cycle)
+        env.fail({self.failed: self.code})
+        await env.cycles(EVENT_LATENCY + 40)
+        far.ctrl.tx_pause(0.3)
+        await env.cycles(400)
+
+    async def check_live(self):
+        """Side X failed: the peer writes are applied and the ring raises its vector behind the window write."""
+        far = self.far
+        spads = {number: await read(far, REG_SPAD + 4 * number) for number in self.values}
+        assert spads == self.values, f"{self.what}: scratchpads {spads}, expected {self.values}"
+        status = await read(far, REG_DB_STATUS)
+        assert status >> DOORBELL & 1, f"{self.what}: DB_STATUS {status:#x}, doorbell {DOORBELL} not set"
+        log = [tlp for _, tlp in far.ctrl.tx_log[self.mark:] if tlp is not None]
+        order = ["write" if self.window_write(tlp) else self.view.vector_of(tlp) for tlp in log]
+        order = [item for item in order if item is not None]
+        assert order == ["write", DOORBELL], \
+            f"{self.what}: TX {far.name} sent {order}, expected the window write and then vector {DOORBELL}"
+        dropped = await read(far, REG_CONT_DROPPED)
+        assert dropped == 0, f"{self.what}: CONT_DROPPED {dropped}, expected 0"
+
+    async def check_reset(self):
+        """Side Y failed: its scratchpads and doorbells read as its function reset left them, and no vector."""
+        far = self.far
+        spads = {number: await read(far, REG_SPAD + 4 * number) for number in self.values}
+        assert not any(spads.values()), f"{self.what}: scratchpads {spads} after side {far.name}'s function reset"
+        status = await read(far, REG_DB_STATUS)
+        assert status == 0, f"{self.what}: DB_STATUS {status:#x} after side {far.name}'s function reset"
+        seen = self.view.seen(self.mark)
+        assert not seen, f"{self.what}: TX {far.name} sent vectors {seen}"
+        dropped = await read(self.near, REG_CONT_DROPPED)
+        assert dropped == 0, f"{self.what}: CONT_DROPPED {dropped}, expected 0"
+
+    async def run(self):
+        env = self.env
+        await self.hold_and_fail()
+        live = self.failed.peer
+        if self.failed is self.near:
+            await self.check_live()
+        env.recover(self.failed)
+        await reenumerate(env, self.failed)
+        if self.failed is self.far:
+            await self.check_reset()
+            await enable_doorbells(self.far, self.view, [DOORBELL])
+        await check_record(live, self.code, self.failed.name, self.what)
+        await check_dropped(env, live, self.what)
+        await clear_record(env)
+        await env.rearm()
+
+
+@cocotb.test()
+@with_context
+async def test_peer_writes_behind_held_write_kept_at_event(dut):
+    """Peer writes behind a window write whose header TX Y has taken, with tready then held low across a hot
+    reset or FLR of side X 10 to 70 cycles later, or a link down of side Y: all of them reached the head of
+    their queue before the event, so none is dropped or counted."""
+    env = await start(dut, "held_peer_malachite", watchdog=800_000)
+    near, far = env.a, env.b
+    view = Vectors(far)
+    await enable_doorbells(far, view, [DOORBELL])
+    rounds = [(near, 2, 10, 2), (near, 3, 10, 2), (near, 2, 70, 5), (near, 3, 40, 3), (far, 1, 20, 4)]
+    for failed, code, delay, count in rounds:
+        await HeldPeerRound(env, near, failed, code, delay, count, view).run()
+    await env.quiesce()
+    env.check()
 
 # SEGMENTS AFTER RESETS
 @cocotb.test()

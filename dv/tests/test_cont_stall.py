@@ -10,7 +10,7 @@ from tb.model import (
     REG_STALL_TIMEOUT, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
 )
 from tb.memory import Answer
-from tb.msg_model import EVENT_VECTOR_RESET, REG_SPAD
+from tb.msg_model import EVENT_VECTOR_RESET, REG_PEER_SPAD, REG_SPAD, SPADS
 from tb.scoreboard import PIECE_READS
 from test_cont import (
     BOUND, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_record, place_offset, reenumerate,
@@ -18,7 +18,7 @@ from test_cont import (
 )
 from test_cont_events import poll_contained
 from test_cont_flr_queue import GrantWatch
-from test_msg import Vectors, msix_control
+from test_msg import Vectors, msix_control, posted_write_tlp
 
 CYCLES_PER_US = 575
 STALL_US = 4
@@ -306,6 +306,32 @@ async def test_stall_on_last_and_middle_beat_after_next_tlp_chosen(dut):
               (env.a, STALLED_BEATS - 1))
     for stalled, beats in rounds:
         await stall_round(env, stalled, beats, f"TX {stalled.name} stopped after {beats} beats, partner resumes")
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_peer_writes_behind_started_write(dut):
+    """TX B stops after the header of a 256-byte write from A, and host A then sends PEER_SPAD writes toward B. They
+    reach the head of their queue at once, because the write ahead has started, so the stall of B counts none of
+    them. The write completes only when the partner resumes, after B's function reset has ended, and the peer
+    writes must not reach B's scratchpads then: B reads them as its reset left them."""
+    env = await start(dut, "stall_peer_jasper", watchdog=600_000)
+    what = "TX B stopped after the header of a write with peer writes behind it"
+    stall = MidWriteStall(env, env.b, 1, behind=0)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    numbers = env.rng.sample(range(SPADS), 3)
+    peers = [posted_write_tlp(env.a, REG_PEER_SPAD + 4 * number, [env.rng.getrandbits(32) | 1]) for number in numbers]
+    for tlp in peers:
+        env.a.host.send(tlp)
+    await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers), 1_000,
+                       f"{what}: peer writes taken on RX A")
+    await stall.stalled(what)
+    await stall.resume_and_rearm(what, mark)
+    spads = {number: (await bar0(env.b, REG_SPAD + 4 * number))[0] for number in numbers}
+    assert not any(spads.values()), f"{what}: scratchpads {spads} of side B written after its function reset"
+    env.check()
 
 
 @cocotb.test()
