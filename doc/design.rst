@@ -54,11 +54,18 @@ A configuration write stops S1 from taking the next TLP until cfg has applied it
 
 ``o_rx_tready`` is registered. It is lowered when the free space in ord's header or payload FIFO, less the space that TLPs already in the pipeline may still take, falls below one maximum TLP.
 
-The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion. A function reset takes back every grant whose TLP has not left S4, except the grants of the configuration requests that rx holds through the reset of an Initiate FLR.
+The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free NP queue entries and free local completion entries, both starting at 32, and grants only while both have room, so that a grant reserves one of each. At S4 a forwarded read returns its local entry, a read answered locally returns its NP entry and a malformed non-posted TLP returns both. ord returns an NP entry one cycle after it pops one, and cfg returns a local entry when the egress takes its completion. A function reset discards the TLPs in S0 to S4 and takes back the grants they used, together with a grant pulse that the reset hid at the port. rx counts them as they pass rather than decoding every stage in the reset cycle, which would put a popcount ahead of the take-back adders: S0 and S1 each flag a TLP sent on a grant (``uses_grant`` on the registered header, the same Fmt and Type rule as the S1 decode), and ``tnb_rx_grant`` counts the grants of S2 to S4 and of the held requests (``received_r``).
+
+The controller's unused grants are handled by the cause of the reset:
+
+- In a function reset that only an egress stall started, they are kept. ``o_fail_stall`` of cont comes with the event pulse, which is the first cycle of the function reset, and ``tnb_rx_grant`` keeps the rule (``keep_r``) until the reset ends. The unclassified count keeps them, so they still hold their NP and local entries and, in all-ones mode, their 4 KB cost.
+- In every other function reset they are taken back, and the unclassified count restarts from the held requests. A link reset or another event of the side during a stall reset also takes them back from that cycle on.
+
+The configuration requests that rx holds through the reset of an Initiate FLR keep their grants. An event during the replay drops them and returns their grants.
 
 In all-ones mode the grant also keeps to the answer budget of the interface specification (Flow control and the non-posted grant). ``tnb_rx_grant`` holds the total cost of the forwarded reads (14 bits, enough for 160 reads of 96 beats) and the count of grants whose TLP has not left S4. S3 computes the cost of every TLP for both MPS sizes, ``(n >> 4) + (n >> 5) + 2`` and ``(n >> 4) + (n >> 6) + 2`` with n = Length - 1 taken modulo 1,024, and S4 picks one with the current MPS. The cost travels with the read in ``np_desc_t.cost`` and in the ``npt_issue_t.cost`` of its first piece. ``tnb_npt_reads`` keeps it under the head tag, and ``tnb_npt`` XY hands it back on ``o_cost_release_valid`` and ``o_cost_release`` one cycle after the read is freed (its last tag released by the emission), at most once per cycle, to ``i_cost_release_valid`` and ``i_cost_release`` of rx X.
 
-A classification moves the total and the unclassified count at the same edge, so their sum never dips below what is owed. The budget is sampled in two stages: the committed cost (the total plus the count times 80 or 96, a shift and a three-input add), then three compares of it against 900 less one to three worst cases. In the grant cycle the number of grants given in the two cycles since the sample selects one compare, so the cap is exact and no adder sits in the grant path. Grants wait for two cycles after an MPS change, while the sample and the reads classified since then may still carry the old size. A release reaches the total one cycle after it arrives, and the grant pulse it allows leaves four cycles after it arrives. A grant stays in the unclassified count for about eight cycles (grant pulse, controller, S0 to S4), less than the 11.8 cycles between reads of the read target, so a read stream keeps about 80 reads of 512 bytes in flight in all-ones mode.
+A classification moves the total and the unclassified count at the same edge, so their sum never dips below what is owed. The budget is sampled in two stages: the committed cost (the total plus the count times 80 or 96, a shift and a three-input add), then three compares of it against 900 less one to three worst cases. In the grant cycle the number of grants given in the two cycles since the sample selects one compare, so the cap is exact and no adder sits in the grant path. Grants wait for two cycles after an MPS change, while the sample and the reads classified since then may still carry the old size. A function reset clears the compares but not the committed cost, so the first sample after the reset already holds the grants kept through a stall reset. A release reaches the total one cycle after it arrives, and the grant pulse it allows leaves four cycles after it arrives. A grant stays in the unclassified count for about eight cycles (grant pulse, controller, S0 to S4), less than the 11.8 cycles between reads of the read target, so a read stream keeps about 80 reads of 512 bytes in flight in all-ones mode.
 
 The P header free count that rx sees is the smaller of the free header entries and the free arrival numbers (63 less the unretired ones), so a run of writes dropped after S3 behind a stalled write can never wrap the numbering.
 
@@ -429,7 +436,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - unit
      - what it does
    * - rx X
-     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. A function reset that follows ``init_flr`` from cfg X keeps the configuration requests in S0 to S4 instead, as headers in five held slots, together with their grants. Once the reset ends they are replayed into S1 oldest first, one per cycle, with no payload, while S0 waits, and they leave S4 with ``o_loc_kept``. A link reset or another event of X (``fail``) drops them. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in S0 or S1 and no blocked window or peer TLP in S2 to S4.
+     - Every TLP in S0 to S4 carries a ``blocked`` flag, set at header capture while ``contained`` and set on every TLP in the pipeline by ``epoch``. At S4 a blocked window write or peer write is dropped (payload rolled back with ``pld_abort``, number retired with ``p_drop``) and pulses ``o_drop``; a blocked window read is pushed into the NP queue with ``answer_only`` set; each pulses ``o_hdr_valid`` with its header. In function reset, ready is low, every TLP in the pipeline is discarded without a response (reservations and costs returned to the grant counts, the budget total cleared), and the grants not yet used are taken back unless only an egress stall started the reset. On ``link_reset`` the beat state is cleared and completions in the pipeline are discarded without a log. On an FLR or stall the beat state is kept and the rest of an interrupted TLP is discarded through ``tlast``. A function reset that follows ``init_flr`` from cfg X keeps the configuration requests in S0 to S4 instead, as headers in five held slots, together with their grants. Once the reset ends they are replayed into S1 oldest first, one per cycle, with no payload, while S0 waits, and they leave S4 with ``o_loc_kept``. A link reset or another event of X (``fail``) drops them. BAR0 writes with a peer DW (``PEER_DB_SET``, ``PEER_SPAD0`` to ``PEER_SPAD15``) become markers in the P queue. ``o_idle``: no blocked TLP in S0 or S1 and no blocked window or peer TLP in S2 to S4.
    * - xlat X
      - ``i_func_reset`` clears the segment VALID bits and the requester-ID table (already built).
    * - ord XY

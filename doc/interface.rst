@@ -698,7 +698,7 @@ Reset
 
 ``i_rst_n`` resets the whole block. While it is low, ``o_rx_tready``, ``o_tx_tvalid`` and ``o_np_grant`` are low on both sides. Every register returns to its reset value, the queues are emptied, the consumed credit counters are cleared, the segment VALID bits and the requester-ID table are cleared and the error logs and counters are cleared. Segment base bits are not reset. The bridge leaves the global reset armed (not contained). A TLP presented on RX in the first cycle after the reset is released is taken (possibly after some cycles of low ready) and handled like any other.
 
-Side X is in function reset while ``i_link_up`` is low, while ``i_hot_reset`` or ``i_flr`` is high, and for 16 cycles after an Initiate Function Level Reset or an egress stall of side X starts it. A function reset resets side X's configuration space, BAR0 registers (the general block, ``CONT_CTRL``, ``CPL_TIMEOUT``, ``STALL_TIMEOUT``, the message block, the MSI-X table and PBA), segment VALID bits and requester-ID table, and holds ``o_rx_tready`` low and ``o_np_grant`` quiet until it ends. The bridge-wide part of the containment block (``CONT_STATUS``, ``CONT_CAUSE``, ``CONT_HDR``, ``CONT_DROPPED``) is not reset by it. The controller forgets the grants it has not used when a function reset of its side begins, and the bridge issues them again after it ends, so the controller must not send a non-posted TLP on a grant received before the reset. A TLP presented on RX X in the first cycle after the function reset ends is handled like any other.
+Side X is in function reset while ``i_link_up`` is low, while ``i_hot_reset`` or ``i_flr`` is high, and for 16 cycles after an Initiate Function Level Reset or an egress stall of side X starts it. A function reset resets side X's configuration space, BAR0 registers (the general block, ``CONT_CTRL``, ``CPL_TIMEOUT``, ``STALL_TIMEOUT``, the message block, the MSI-X table and PBA), segment VALID bits and requester-ID table, and holds ``o_rx_tready`` low and ``o_np_grant`` quiet until it ends. The bridge-wide part of the containment block (``CONT_STATUS``, ``CONT_CAUSE``, ``CONT_HDR``, ``CONT_DROPPED``) is not reset by it. The controller forgets the grants it has not used when a function reset of its side begins, and the bridge issues them again after it ends, so the controller must not send a non-posted TLP on a grant received before the reset. A function reset that an egress stall starts is not seen at the ports and does not make the controller forget its grants. The bridge keeps counting them, so the controller may use them after that reset ends, unless side X's link goes down or a hot reset or FLR of side X comes while it lasts, in which case the grants are forgotten as at the start of any other function reset. A TLP presented on RX X in the first cycle after the function reset ends is handled like any other.
 
 The function reset of a side that never had its link up since the global reset is not a containment event, so a side may come up after the other and traffic toward it waits in the queues.
 

@@ -12,6 +12,7 @@ module tnb_rx
     input logic i_link_reset,  // own link down or in hot reset
     input logic i_init_flr,  // a function reset of an Initiate FLR begins in the next cycle
     input logic i_fail,  // own side failed in an event
+    input logic i_fail_stall,  // that event is an egress stall of the own side
     input logic i_contained,
     input logic i_epoch,  // containment epoch advances
     input logic [DATA_W-1:0] i_rx_tdata,
@@ -83,6 +84,13 @@ module tnb_rx
   // Every well-formed configuration request uses a grant
   function automatic logic is_cfg_request(input logic [2:0] fmt, input logic [4:0] kind);
     return (fmt inside {FMT_3DW, FMT_3DW_DATA}) && (kind inside {TYPE_CFG0, TYPE_CFG1});
+  endfunction
+
+  // Exactly the types that S1 decodes as non-posted, from Fmt and Type alone
+  function automatic logic uses_grant(input logic [2:0] fmt, input logic [4:0] kind);
+    return !fmt[2] && (((kind inside {TYPE_MEM, TYPE_MEM_LOCK}) && !fmt_has_data(fmt)) ||
+                       ((kind inside {TYPE_IO, TYPE_CFG0, TYPE_CFG1}) && !fmt_is_4dw(fmt)) ||
+                       ((kind inside {TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS}) && fmt_has_data(fmt)));
   endfunction
 
   // STAGE REGISTERS
@@ -230,6 +238,20 @@ module tnb_rx
     end
   end
 
+  // Grants used in S0 and S1. A replayed request keeps its grant in the held count.
+  logic s0_granted;
+  logic s1_granted_r;
+
+  assign s0_granted = s0_valid_r && uses_grant(s0_dw0.fmt, s0_dw0.kind);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_granted_r <= 1'b0;
+    end else begin
+      s1_granted_r <= s0_advance && s0_granted;
+    end
+  end
+
   // A header beat with tlast and a Fmt with data is short by its whole payload
   always_ff @(posedge i_clk) begin
     if (s0_advance) begin
@@ -348,7 +370,12 @@ module tnb_rx
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_func_reset        (i_func_reset),
+      .i_link_reset        (i_link_reset),
+      .i_fail              (i_fail),
+      .i_fail_stall        (i_fail_stall),
       .i_held              (held_count),
+      .i_s0_granted        (s0_granted),
+      .i_s1_granted        (s1_granted_r),
       .i_epoch             (i_epoch),
       .i_mps               (i_cfg_state.mps),
       .i_all_ones          (i_all_ones),
@@ -626,6 +653,14 @@ module tnb_rx
         i_epoch
       }
   ));
+
+  a_grant_use_matches_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid |-> s3_np_type == uses_grant(
+      stage_dw0[1].fmt, stage_dw0[1].kind
+  ));
+
+  a_s1_granted_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_granted_r |-> s1_valid_r);
 
   a_first_beat_needs_s1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_first |-> !hold);

@@ -5,7 +5,12 @@ module tnb_rx_grant
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_func_reset,          // own side in function reset
+    input  logic              i_link_reset,          // own link down or in hot reset
+    input  logic              i_fail,                // own side failed in an event
+    input  logic              i_fail_stall,          // that event is an egress stall
     input  logic [       2:0] i_held,                // requests held through it, still granted
+    input  logic              i_s0_granted,          // S0 holds a TLP sent on a grant
+    input  logic              i_s1_granted,          // S1 holds one that came from S0
     input  logic [       2:0] i_mps,                 // own side's MPS code
     input  logic              i_all_ones,            // own side's CONT_CTRL.ALL_ONES
     input  logic              i_classified,          // a non-posted TLP leaves S4
@@ -52,13 +57,46 @@ module tnb_rx_grant
   assign give = !i_func_reset && (np_free_r != '0) && (loc_free_r != '0) &&
       (!i_all_ones || budget_ok);
 
-  // A function reset discards every TLP in the pipeline and the controller forgets its
-  // unused grants, so each unclassified grant hands back both of its entries. ord and cfg
-  // keep returning the entries they drop, so the counts themselves are not reset. The
-  // requests held through the reset of an Initiate FLR keep theirs.
+  // TAKE-BACK
+  // A function reset discards every TLP in the pipeline and hides a pulse at the port, and
+  // their grants hand back both entries. The controller's unused grants are taken back too,
+  // except in a reset that only an egress stall started, which the controller is not told of.
+  // A link reset or another event of the side during that reset takes them back after all.
+  // The requests held through the reset of an Initiate FLR keep their grants, and ord and cfg
+  // keep returning the entries they drop, so the counts themselves are not reset.
+  logic               keep;  // this reset cycle keeps the unused grants
+  logic               keep_r;
+  logic [GRANT_W-1:0] received_r;  // grants of TLPs in S2 to S4, held or replayed
+  logic [GRANT_W-1:0] received_nxt;
+  logic [GRANT_W-1:0] spent;  // grants of every TLP inside rx
   logic [GRANT_W-1:0] taken_back;
 
-  assign taken_back = i_func_reset ? (unclassified_r - GRANT_W'(i_held)) : '0;
+  assign keep  = i_func_reset && !i_link_reset && (i_fail_stall || (keep_r && !i_fail));
+
+  assign spent = received_r + GRANT_W'(i_s0_granted) + GRANT_W'(i_s1_granted);
+
+  always_comb begin
+    if (!i_func_reset) begin
+      taken_back = '0;
+    end else if (keep) begin
+      taken_back = spent + GRANT_W'(grant_r) - GRANT_W'(i_held);
+    end else begin
+      taken_back = unclassified_r - GRANT_W'(i_held);
+    end
+  end
+
+  assign received_nxt = i_func_reset ? GRANT_W'(i_held) :
+      received_r + GRANT_W'(i_s1_granted) - GRANT_W'(i_classified);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r     <= 1'b0;
+      received_r <= '0;
+    end else begin
+      keep_r     <= keep;
+      received_r <= received_nxt;
+    end
+  end
 
   assign np_free_nxt = np_free_r - NP_FREE_W'(give) + NP_FREE_W'(i_np_release) +
       NP_FREE_W'(np_return) + NP_FREE_W'(taken_back);
@@ -94,7 +132,8 @@ module tnb_rx_grant
   assign unclassified_nxt = unclassified_r + GRANT_W'(give) - GRANT_W'(i_classified);
 
   // Reads of this side never hand their cost back after a function reset, so the total
-  // starts again from zero
+  // starts again from zero. The grants kept through a stall reset stay in the unclassified
+  // count and with it in the budget.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_func_reset) begin
       total_r <= '0;
@@ -106,6 +145,8 @@ module tnb_rx_grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unclassified_r <= '0;
+    end else if (keep) begin
+      unclassified_r <= unclassified_r - taken_back;
     end else if (i_func_reset) begin
       unclassified_r <= GRANT_W'(i_held);
     end else begin
@@ -139,15 +180,23 @@ module tnb_rx_grant
     end
   end
 
+  // The committed cost runs on through a function reset, so that it already holds the kept
+  // grants when the compares restart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      committed_r <= '0;
+    end else begin
+      committed_r <= committed_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_func_reset) begin
-      committed_r  <= '0;
       fits_r       <= '0;
       given_r      <= '0;
       small_sum_r  <= 1'b0;
       small_fits_r <= 1'b0;
     end else begin
-      committed_r  <= committed_nxt;
       fits_r       <= fits_nxt;
       given_r      <= {given_r[AHEAD-2:0], give};
       small_sum_r  <= small_mps;
@@ -188,9 +237,7 @@ module tnb_rx_grant
 
   a_func_reset_clears_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_func_reset |=> total_r == '0 && unclassified_r == GRANT_W'($past(
-      i_held
-  )) && !grant_r);
+      i_func_reset |=> total_r == '0 && !grant_r);
 
   // Held requests are counted among the unclassified grants they used
   a_held_were_granted :
@@ -200,8 +247,13 @@ module tnb_rx_grant
   // Every free or reserved entry is counted once, so the take-back cannot overflow
   a_take_back_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_func_reset |-> 32'(np_free_r) + 32'(unclassified_r) <= NP_DEPTH &&
-                       32'(loc_free_r) + 32'(unclassified_r) <= LOCAL_CPL_DEPTH);
+      32'(np_free_r) + 32'(unclassified_r) <= NP_DEPTH &&
+      32'(loc_free_r) + 32'(unclassified_r) <= LOCAL_CPL_DEPTH);
+
+  // Every TLP inside rx and the pulse on its way were granted and are not classified
+  a_spent_was_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(spent) + 32'(grant_r) <= 32'(unclassified_r));
 
   a_np_free_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) np_free_r <= NP_FREE_W'(NP_DEPTH));
@@ -267,6 +319,35 @@ module tnb_rx_grant
   a_cap_in_all_ones :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       give && i_all_ones |-> sva_committed + sva_worst <= TOTAL_W'(COST_LIMIT));
+
+  // Take-back rule
+  a_fail_stall_is_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_stall |-> i_fail && i_func_reset);
+
+  a_keep_holds_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep |-> i_held == '0);
+
+  a_link_reset_forgets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_reset |=> unclassified_r == '0 && received_r == '0);
+
+  a_other_event_forgets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fail && !i_fail_stall |=> unclassified_r == GRANT_W'($past(
+      i_held
+  )));
+
+  // The grants the controller holds unused outlast the stall reset, and only those
+  a_stall_keeps_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fail_stall && !i_link_reset |=> unclassified_r == $past(
+      unclassified_r - spent - GRANT_W'(grant_r)
+  ) && received_r == '0);
+
+  a_stall_reset_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep && $past(
+      keep
+  ) |-> taken_back == '0);
 `endif
 
 endmodule

@@ -5,7 +5,12 @@ module tnb_rx_output
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_reset,  // own side in function reset
+    input logic i_link_reset,  // own link down or in hot reset
+    input logic i_fail,  // own side failed in an event
+    input logic i_fail_stall,  // that event is an egress stall
     input logic [2:0] i_held,  // requests held through the reset, with their grants
+    input logic i_s0_granted,  // S0 holds a TLP sent on a grant
+    input logic i_s1_granted,  // S1 holds one that came from S0
     input logic i_epoch,
     input logic [2:0] i_mps,  // own side's MPS code
     input logic i_all_ones,
@@ -307,7 +312,12 @@ module tnb_rx_output
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_func_reset        (i_func_reset),
+      .i_link_reset        (i_link_reset),
+      .i_fail              (i_fail),
+      .i_fail_stall        (i_fail_stall),
       .i_held              (i_held),
+      .i_s0_granted        (i_s0_granted),
+      .i_s1_granted        (i_s1_granted),
       .i_mps               (i_mps),
       .i_all_ones          (i_all_ones),
       .i_classified        (s4_out && s4_np_type_r),
