@@ -958,7 +958,7 @@ The egress, receive and tag tracker properties are phrased at the ports of the s
 
 - ``tnb_egr_credit``: one grant at a time, only to a source shown ok, with its head advanced, and none in the cycle after a grant with payload. The far side never advertises more than half the counter range beyond the consumed count, a limit never falls back, and the infinite flags keep their value out of reset. A source's head is the one it named a cycle earlier (``need_dw`` if kept, ``need_dw_granted`` if advanced).
 - ``tnb_egr_tx``: one grant at a time, only while ``o_decide`` is high and never in a cycle of a cut or a discard. A staged TLP has the beats its Length asks for (1 to 64 DWs from a FIFO, at most 2 DWs inline). The port is cut (``i_link_cut``) only by a link reset or a link failure, and a failure by the side's own stall discards the chosen TLP (``i_link_failed``) without a cut, once until a header is taken or the link resets. Each payload FIFO is valid while a granted TLP owes it beats. The proof also assumes that the TLPs queued at once differ in DW2 bits 3:0, so that a header on the port names one of them.
-- ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free. The stamp proof of ``tnb_rx`` needs none of these rules.
+- ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free. The stamp proof of ``tnb_rx`` needs none of these rules. The grant check adds that an event (``fail``, with ``fail_stall`` only on a stall) comes inside a function reset, that the controller model sends a non-posted TLP only on a grant it holds unused, and that ord and cfg return only NP and local entries that rx has handed them.
 - ``tnb_npt_tags``: the egress issues a piece only while a tag is ready, a first piece only outside a read being issued and a later piece only inside one, and starts the timer only of a held tag not yet timed. An event names a failed side. The buffer reports parts in the order they were accepted, the emission releases held tags only, takes a descriptor only once it was given and while its read is queued, and chooses a first completion only for an answer it took and not recalled, while the read is still queued. rx never aborts a part in the cycle of a header or a beat.
 - The completion stamp check connects ``tnb_rx``, ``tnb_npt_tags`` and ``tnb_npt_buf`` as ``tnb_top`` does (``tnb_stamp_formal.sv``) and keeps the rules of both units. The issue, the emission and the events are free within those rules.
 
@@ -1048,6 +1048,13 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - bmc, depth 18
      - passed
      - 129 s
+   * - a controller model counts the grant pulses of rx, less the non-posted TLPs it sends, and forgets them when a function reset begins, except one that only an egress stall started, and again at a link reset or another event during that reset; its count, the pulse on its way and the grants of the TLPs inside rx add up to the unclassified count of ``tnb_rx_grant``, and the model never holds more than 32
+     - ``tnb_rx``
+     - bmc, depth 24
+     - passed
+     - 19 s
+
+The grant count check is bounded, because a run of ``abc pdr`` on an earlier form of it was stopped unfinished after six minutes. It catches a stall reset that takes back the unused grants within four steps, but 24 steps are too few to break the bound of 32 directly, which follows from the count and ``a_unclassified_in_range`` of ``tnb_rx_grant`` in simulation.
 
 We read the RTL with ``SYNTHESIS`` defined, because Yosys does not take the units' own concurrent assertions, so those run in simulation only.
 

@@ -10,3 +10,4 @@ dv/formal/tnb_rx_beats_props.sv
 dv/formal/tnb_rx_props.sv
 dv/formal/tnb_rx_stamp_props.sv
 dv/formal/tnb_egr_need_props.sv
+dv/formal/tnb_rx_grant_props.sv
