@@ -58,7 +58,7 @@ The non-posted grant lives in rx (``tnb_rx_grant``). It keeps two counts, free N
 
 The controller's unused grants are handled by the cause of the reset:
 
-- In a function reset that only an egress stall started, they are kept. ``o_fail_stall`` of cont comes with the event pulse, which is the first cycle of the function reset, and ``tnb_rx_grant`` keeps the rule (``keep_r``) until the reset ends. The unclassified count keeps them, so they still hold their NP and local entries and, in all-ones mode, their 4 KB cost.
+- In a function reset that only an egress stall started, they are kept. ``o_fail_stall`` of cont comes with the event pulse, in the first cycle of the function reset that the stall starts, and ``tnb_rx_grant`` keeps the rule (``keep_r``) until the reset ends. The unclassified count keeps them, so they still hold their NP and local entries and, in all-ones mode, their 4 KB cost.
 - In every other function reset they are taken back, and the unclassified count restarts from the held requests. A link reset or another event of the side during a stall reset also takes them back from that cycle on.
 
 The configuration requests that rx holds through the reset of an Initiate FLR keep their grants. An event during the replay drops them and returns their grants.
