@@ -554,7 +554,7 @@ The table at 0x3000 has 32 entries of 16 bytes: Message Address low (DW 0, bits 
 Doorbells, scratchpads and MSI-X
 --------------------------------
 
-Host X rings doorbell *n* of side Y by writing 1 to bit *n* of ``PEER_DB_SET`` in side X's BAR0, and writes scratchpad *n* of side Y through ``PEER_SPADn``. Such a write is a peer write. It takes its place among the posted writes from side X toward side Y, and is applied on side Y when it reaches the head of that queue, after every earlier posted write from side X has started on TX Y. A peer write is never forwarded on a TX and uses no credit. A BAR0 write of one or two DWs is a peer write if any of its DWs is a peer register, and then only its peer DWs are applied, so a two-DW write that also covers a local register leaves that register unchanged. A peer write is counted as a posted write for ordering and for containment.
+Host X rings doorbell *n* of side Y by writing 1 to bit *n* of ``PEER_DB_SET`` in side X's BAR0, and writes scratchpad *n* of side Y through ``PEER_SPADn``. Such a write is a peer write. It takes its place among the posted writes from side X toward side Y. It is committed when it reaches the head of that queue once every earlier posted write from side X has started on TX Y, and it is applied on side Y after the last beats of those writes have left on TX Y, so a read by host Y before then returns the old value. An event after the commit does not drop it, but an event of side Y leaves side Y's registers unchanged. A peer write is never forwarded on a TX and uses no credit. A BAR0 write of one or two DWs is a peer write if any of its DWs is a peer register, and then only its peer DWs are applied, so a two-DW write that also covers a local register leaves that register unchanged. A peer write is counted as a posted write for ordering and for containment.
 
 Applying ``PEER_DB_SET`` sets the given bits of side Y's ``DB_STATUS``. For each bit *n* that goes from 0 to 1 with ``DB_MASK`` bit *n* clear, vector *n* is raised. A bit already set raises nothing. Host Y clears bits by writing 1 to them in ``DB_STATUS``, and a bit set and cleared in one cycle stays set. ``DB_MASK`` only stops the interrupt, so a masked bit is still set in ``DB_STATUS`` and raises nothing when it is unmasked later.
 
