@@ -305,10 +305,12 @@ module tnb_npt_emit_heads
   // A read whose head was released before the requester side failed can still hold later
   // pieces that the discard stopped the walk from reading, and it has left the ring. Once the
   // discard is over such a read is let go by a drop release of its head tag, which frees all
-  // of its pinned tags. Its state reaches this stage two cycles after a release, so no pick is
-  // used while a drop from the last three cycles may not be seen yet.
+  // of its pinned tags. Read state reaches this stage two cycles after a release, so no pick is
+  // used while a release from the last three cycles may not be seen yet. Any release counts,
+  // because a head or piece release issued before the event can free a read that the event
+  // has just stranded.
   logic             strand_pick_valid_r;
-  logic [      1:0] drop_flight_r;
+  logic [      1:0] release_flight_r;
   logic             strand_flight;
   logic [TAG_W-1:0] strand_pick;
 
@@ -321,17 +323,17 @@ module tnb_npt_emit_heads
     end
   end
 
-  assign strand_flight = (release_r && release_drop_r) || (drop_flight_r != '0);
+  assign strand_flight = release_r || (release_flight_r != '0);
   assign strand_drop = strand_pick_valid_r && !strand_flight && o_release_free && !take_drop
       && !i_discard && !i_event_near;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strand_pick_valid_r <= 1'b0;
-      drop_flight_r       <= '0;
+      release_flight_r    <= '0;
     end else begin
       strand_pick_valid_r <= (i_read_stranded != '0);
-      drop_flight_r       <= {drop_flight_r[0], release_r && release_drop_r};
+      release_flight_r    <= {release_flight_r[0], release_r};
     end
   end
 
