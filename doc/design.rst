@@ -241,7 +241,7 @@ The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_
 
 A bank conflict between a fill write and an emission read stalls the emission read for that cycle. The write has priority because completions are never refused on RX and there is no input FIFO in front of the buffer. This differs from the plan, which stalls the write side, and does not change any property of the tag pipeline model, where the stall only delays one of the two.
 
-There are two timer wheels, because T is read when a piece's header is taken. A new T is loaded into a wheel that holds no piece, and pieces move to it. While both wheels hold pieces with other values, new pieces stay on the wheel in use.
+There are two timer wheels, because T is read when a piece's header is taken. A new T is loaded into a wheel that holds no piece that can still time out, and pieces move to it. While both wheels hold such pieces with other values, new pieces stay on the wheel in use. Quarantined tags do not hold a wheel. The prescaler also counts its eighth-microsecond ticks, and a tag that times out stores the tick at which its quarantine ends, 8 T ticks of its own wheel's T after its entry, in its expect and byte count flops, which a quarantined tag no longer needs. Quarantine therefore lasts more than T and at most one tick (72 cycles) longer, whatever T the wheel takes meanwhile.
 
 The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers. Each taken answer has a slot in a 16-entry head ring, and the walk and the start set a done flag and a started flag in that slot. The head tag is released from the ring head once both are set.
 

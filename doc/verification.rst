@@ -430,6 +430,8 @@ Tag tracker unit testbench (``test_npt.py``)
      - a silent read, a missing middle piece, a half-answered piece and a timeout with pieces unissued, in both answer modes
    * - ``test_timeout_value_taken_when_piece_starts``
      - a change of T applies only to later pieces
+   * - ``test_third_value_with_only_quarantined_tags``
+     - reads at T = 2 us and then 1 us time out, and with only their tags in quarantine T = 3 us times the next read. With every other tag held, each quarantined tag returns within 2(T + T/8) of its own T
    * - ``test_late_completion_dropped_in_quarantine``, ``test_quarantine_ends_within_window``
      - a late completion is reported, an orphan's is not, and the timed-out tag returns after more than 2T and by 2(T + T/8)
    * - ``test_aborted_part_waits_for_timeout``
@@ -460,6 +462,8 @@ Timer wheel unit testbench (``test_wheel.py``)
      - T = 50,000 us: pieces in the first cycle after reset and in the first, second, a middle and the last cycle of a slot and the first of the next. The run simulates about 39.5 million cycles and prints its wall time.
    * - ``test_two_wheels_and_a_third_value``
      - pieces at T = 3 us, then 5 us while those are out, then a third value of 2 us written while both are out: those pieces are timed with 5 us, and pieces issued once the 3 us ones have expired get 2 us on the freed wheel
+   * - ``test_quarantine_end_from_every_cycle_of_a_microsecond``
+     - at T = 1, 7 and 3 us, loaded in turn into the active wheel, a tag entering quarantine in each cycle of a microsecond leaves at the tick that ``o_quar_until`` names, more than 575T and at most 575 x 9T/8 cycles after its entry
 
 Targets
 -------

@@ -121,15 +121,24 @@ module tnb_npt_tags
   logic [TAGS-1:0] mark_nxt;
 
   // WHEELS
-  // A piece is stamped on the active wheel and expires, and later leaves quarantine, on the
-  // wheel it was stamped on
+  // A piece is stamped on the active wheel and expires on the wheel it was stamped on. Its
+  // quarantine is counted in ticks from the period of that wheel, so a quarantined tag does not
+  // keep the wheel from taking a new period.
   localparam int TIMER_WHEELS = 2;
+  localparam int EIGHTHS_W = TIMEOUT_US_W + 3;
 
-  logic [TIMER_WHEELS-1:0]              wheel_busy;
-  logic                                 wheel_active;
-  logic [TIMER_WHEELS-1:0][WHEEL_W-1:0] wheel_slot;
-  logic [TIMER_WHEELS-1:0]              wheel_advance;
-  logic [        TAGS-1:0]              timed_tags;  // can still expire or leave quarantine
+  logic [TIMER_WHEELS-1:0]                wheel_busy;
+  logic                                   wheel_active;
+  logic [TIMER_WHEELS-1:0][  WHEEL_W-1:0] wheel_slot;
+  logic [TIMER_WHEELS-1:0]                wheel_advance;
+  logic                                   wheel_tick;
+  logic [   EIGHTHS_W-1:0]                wheel_eighths;
+  logic [TIMER_WHEELS-1:0][EIGHTHS_W-1:0] wheel_quar_until;
+  logic [        TAGS-1:0]                timed_tags;  // can still expire
+
+  if (EIGHTHS_W != EXPECT_W + BYTES_W) begin : g_bad_quarantine
+    $error("tnb_npt_tags: the quarantine end must fit the expect and byte count flops");
+  end
 
   tnb_npt_wheel u_wheel (
       .i_clk       (i_clk),
@@ -138,16 +147,30 @@ module tnb_npt_tags
       .i_busy      (wheel_busy),
       .o_active    (wheel_active),
       .o_slot      (wheel_slot),
-      .o_advance   (wheel_advance)
+      .o_advance   (wheel_advance),
+      .o_tick      (wheel_tick),
+      .o_eighths   (wheel_eighths),
+      .o_quar_until(wheel_quar_until)
   );
 
   always_comb begin
     wheel_busy = '0;
     for (int t = 0; t < TAGS; t++) begin
-      timed_tags[t] = armed_r[t] && !(tag_state_r[t] inside {TAG_IDLE, TAG_DONE});
+      timed_tags[t] = armed_r[t] && !(tag_state_r[t] inside {TAG_IDLE, TAG_DONE, TAG_QUAR});
       if (timed_tags[t]) begin
         wheel_busy[wheel_r[t]] = 1'b1;
       end
+    end
+  end
+
+  // QUARANTINE END
+  // A quarantined tag expects nothing, so its expect and byte count flops hold the tick at
+  // which it comes back
+  logic [TAGS-1:0] quar_over;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      quar_over[t] = wheel_tick && ({expect_r[t], bytes_r[t]} == wheel_eighths);
     end
   end
 
@@ -637,9 +660,9 @@ module tnb_npt_tags
       end
 
       if (expire_valid_r && (expire_tag_r == TAG_W'(t)) && can_time_out(tag_state_nxt[t])) begin
-        expire_ends[t]   = (tag_state_nxt[t] != TAG_ORPHAN);
-        tag_state_nxt[t] = TAG_QUAR;
-        due_slot_nxt[t]  = wheel_slot[wheel_r[t]] + TIMEOUT_SLOTS;
+        expire_ends[t]                = (tag_state_nxt[t] != TAG_ORPHAN);
+        tag_state_nxt[t]              = TAG_QUAR;
+        {expect_nxt[t], bytes_nxt[t]} = wheel_quar_until[wheel_r[t]];
       end
 
       // Every read still waiting for data ends here. A head tag pinned at the event is the head
@@ -665,8 +688,7 @@ module tnb_npt_tags
         tag_state_nxt[t] = pin_nxt[t] ? TAG_DONE : TAG_IDLE;
       end
 
-      if (wheel_advance[wheel_r[t]] && (tag_state_nxt[t] == TAG_QUAR) && armed_r[t]
-          && (due_slot_r[t] == wheel_slot[wheel_r[t]] + 1'b1)) begin
+      if (quar_over[t] && (tag_state_r[t] == TAG_QUAR) && (tag_state_nxt[t] == TAG_QUAR)) begin
         tag_state_nxt[t] = pin_nxt[t] ? TAG_DONE : TAG_IDLE;
       end
 

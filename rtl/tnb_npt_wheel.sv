@@ -2,15 +2,19 @@
 module tnb_npt_wheel
   import tnb_pkg::*;
 #(
-    localparam int TIMER_WHEELS = 2  // one period in use and the next one
+    localparam int TIMER_WHEELS = 2,  // one period in use and the next one
+    localparam int EIGHTHS_W    = TIMEOUT_US_W + 3
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic [TIMEOUT_US_W-1:0]              i_timeout_us,
-    input  logic [TIMER_WHEELS-1:0]              i_busy,        // tags that can still expire
-    output logic                                 o_active,      // wheel of pieces starting now
-    output logic [TIMER_WHEELS-1:0][WHEEL_W-1:0] o_slot,
-    output logic [TIMER_WHEELS-1:0]              o_advance      // o_slot moves a cycle later
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic [TIMEOUT_US_W-1:0]                i_timeout_us,
+    input  logic [TIMER_WHEELS-1:0]                i_busy,        // tags that can still expire
+    output logic                                   o_active,      // wheel of pieces starting now
+    output logic [TIMER_WHEELS-1:0][  WHEEL_W-1:0] o_slot,
+    output logic [TIMER_WHEELS-1:0]                o_advance,     // o_slot moves a cycle later
+    output logic                                   o_tick,        // o_eighths moves a cycle later
+    output logic [   EIGHTHS_W-1:0]                o_eighths,     // ticks so far, wrapping
+    output logic [TIMER_WHEELS-1:0][EIGHTHS_W-1:0] o_quar_until   // see QUARANTINE
 );
 
   localparam int CYCLE_W = 7;
@@ -19,6 +23,7 @@ module tnb_npt_wheel
   localparam logic [CYCLE_W-1:0] TICK_SHORT = 7'd70;  // 71 cycles, the last eighth of each us
   localparam logic [EIGHTH_W-1:0] LAST_EIGHTH = 3'd7;
   localparam logic [TIMEOUT_US_W-1:0] PERIOD_LAST_RESET = TIMEOUT_US_W'(TIMEOUT_US_MAX - 1);
+  localparam logic [EIGHTHS_W-1:0] PERIOD_SPAN_RESET = EIGHTHS_W'(8 * TIMEOUT_US_MAX);
 
   if (WHEEL_SLOTS != (1 << WHEEL_W)) begin : g_bad_wheel
     $error("tnb_npt_wheel: the slot number must wrap at WHEEL_SLOTS");
@@ -130,6 +135,47 @@ module tnb_npt_wheel
     end
   end
 
+  // QUARANTINE
+  // A timed-out tag is held for one more period of its wheel, counted in ticks, so that the
+  // wheel can take a new T meanwhile. A tag that enters quarantine in a cycle leaves at the
+  // tick in which o_eighths equals the o_quar_until of that cycle, which ends more than T and
+  // at most T plus one tick after its entry. The period is taken before its load, because a
+  // wheel is loaded only while none of its tags can expire.
+  logic [   EIGHTHS_W-1:0]                eighths_r;
+  logic [   EIGHTHS_W-1:0]                eighths_nxt;
+  logic                                   tick_next;
+  logic [TIMER_WHEELS-1:0][EIGHTHS_W-1:0] span_r;  // T in ticks
+  logic [TIMER_WHEELS-1:0][EIGHTHS_W-1:0] quar_until_r;
+
+  assign eighths_nxt = eighths_r + EIGHTHS_W'(tick);
+  assign tick_next   = (cycle_r == CYCLE_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eighths_r <= '0;
+    end else begin
+      eighths_r <= eighths_nxt;
+    end
+  end
+
+  for (genvar w = 0; w < TIMER_WHEELS; w++) begin : g_quarantine
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        span_r[w]       <= PERIOD_SPAN_RESET;
+        quar_until_r[w] <= PERIOD_SPAN_RESET;
+      end else begin
+        if (load[w]) begin
+          span_r[w] <= (EIGHTHS_W'(target_last_r) + 1'b1) << 3;
+        end
+        quar_until_r[w] <= eighths_nxt + span_r[w] + EIGHTHS_W'(tick_next);
+      end
+    end
+  end
+
+  assign o_tick       = tick;
+  assign o_eighths    = eighths_r;
+  assign o_quar_until = quar_until_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   localparam int ADVANCE_GAP = 70;  // the shortest tick is 71 cycles
@@ -163,6 +209,10 @@ module tnb_npt_wheel
     a_advance_spacing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_advance[w] |=> !o_advance[w] [* ADVANCE_GAP]);
+
+    a_span_of_period :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        span_r[w] == (EIGHTHS_W'(period_last_r[w]) + 1'b1) << 3);
   end
 `endif
 

@@ -9,6 +9,7 @@ from tb.npt_model import (
 from tb.npt_tracker import CheckFailure, UNEXPECTED
 
 MAKE_TARGET = "make test MODULE=test_npt"
+LOAD_CYCLES = 20  # from a new T on i_timeout_us to the first piece timed with it
 FIRST_ENABLES = (0xF, 0xE, 0xC, 0x8)
 LAST_ENABLES = (0xF, 0x7, 0x3, 0x1)
 CONFIGS = [(mrrs, mps) for mrrs in (0, 1, 2) for mps in (0, 1)]  # far MRRS code, near MPS code
@@ -386,6 +387,62 @@ async def test_timeout_value_taken_when_piece_starts(dut):
         raise CheckFailure("the read started with T = 7 us timed out with the later T = 1 us")
     await env.drain(limit=2 * timeout_ceiling(7))
     env.finish()
+
+
+@cocotb.test()
+async def test_third_value_with_only_quarantined_tags(dut):
+    """Reads the far side never answers, at T = 2 us and then T = 1 us. Once only their tags are held, in
+    quarantine, T = 3 us times the next read, and each quarantined tag still comes back within its own T."""
+    env = await start(dut, "quarantine_heron", watchdog=200_000, mrrs=2, timeout_us=2)
+    env.backpressure(issue=1.0, cpl_gap=0.0, near_pop=1.0, near_tx=1.0, queue_delay=(0, 0))
+    silent = []
+    env.far.policy = lambda piece: Response(kind="none" if piece.read in silent else "data", hold=True)
+    timed = {}  # read -> T of its piece
+    for timeout_us, page in ((2, 0), (1, 1)):
+        env.configure(timeout_us=timeout_us)
+        await env.cycles(LOAD_CYCLES)
+        read = env.read(PAGE + 0x1000 * page, 2)
+        silent.append(read)
+        timed[read] = timeout_us
+        await env.wait_for(lambda: read.desc_cycle is not None, 2 * timeout_ceiling(timeout_us),
+                           f"timeout of the T = {timeout_us} us read")
+    env.configure(timeout_us=3)
+    await env.cycles(LOAD_CYCLES)
+    third = env.read(PAGE + 0x2000, 2)
+    silent.append(third)
+    await wait_for_starts(env, third.pieces, 100, "the T = 3 us read started")
+
+    # Every other tag held, so the next two reads can only get the quarantined tags
+    fillers = [env.read(PAGE + 0x3000 + 4 * n, 1) for n in range(env.tags - 3)]
+    await wait_for_starts(env, [read.pieces[0] for read in fillers], 2000, "every free tag held")
+    waiting = [env.read(PAGE + 0x800 + 4 * n, 1) for n in range(2)]
+    await env.wait_for(lambda: all(read.pieces[0].issue_cycle is not None for read in waiting),
+                       2 * timeout_ceiling(2) + 100, "both quarantined tags back")
+    by_tag = {read.pieces[0].tag: read for read in timed}
+    for read in waiting:
+        piece = read.pieces[0]
+        old = by_tag.get(piece.tag)
+        if old is None:
+            raise CheckFailure(f"a read waiting for a tag got tag {piece.tag}, which was not in quarantine")
+        back = piece.issue_cycle - old.pieces[0].start_cycle
+        limit = 2 * timeout_ceiling(timed[old]) + 64
+        env.log.info("tag %d timed with T = %d us: timeout descriptor %d cycles after its start, back after %d",
+                     piece.tag, timed[old], old.desc_cycle - old.pieces[0].start_cycle, back)
+        if back > limit:
+            raise CheckFailure(f"tag {piece.tag}, timed with T = {timed[old]} us, came back {back} cycles after "
+                               f"its piece started, later than 2 (T + T/8) = {2 * timeout_ceiling(timed[old])} "
+                               "cycles and a margin of 64 (interface specification, Completion timeout)")
+    await wait_for_starts(env, [read.pieces[0] for read in waiting], 100, "the waiting reads started")
+    env.far.release()
+    await env.wait_for(lambda: third.desc_cycle is not None, 2 * timeout_ceiling(3), "timeout of the T = 3 us read")
+    elapsed = third.desc_cycle - third.pieces[0].start_cycle
+    env.log.info("T = 3 us read: timeout descriptor %d cycles after its start", elapsed)
+    if elapsed <= 3 * CYCLES_PER_US:
+        raise CheckFailure(f"the read sent after T = 3 us was written timed out after {elapsed} cycles, not more "
+                           "than T (interface specification, Completion timeout)")
+    await env.drain(limit=4000)
+    await env.cycles(quarantine_cycles(3))
+    await env.all_tags_usable()
 
 
 @cocotb.test()

@@ -11,6 +11,7 @@ SLOTS = 16
 STAMP_AHEAD = 9  # current slot plus 9 (Design review, First review, case 1)
 RESET_TIMEOUT_US = 50_000  # CPL_TIMEOUT out of reset
 LOAD_CYCLES = 20  # from a new T on i_timeout_us to the first piece timed with it
+EIGHTHS_BITS = 19  # width of the tick count and of each wheel's quarantine end
 
 
 def cycle_now():
@@ -276,3 +277,40 @@ async def test_two_wheels_and_a_third_value(dut):
     bench.watcher.kill()
     bench.check("three values of T")
     assert third.wheel == first.wheel, f"the 2 us pieces went to wheel {third.wheel}, not the free wheel {first.wheel}"
+
+
+@cocotb.test()
+async def test_quarantine_end_from_every_cycle_of_a_microsecond(dut):
+    """A tag entering quarantine in any cycle of a microsecond, at T = 1, 7 and 3 us loaded in turn into the active
+    wheel: the tick it waits for ends more than T and at most T + T/8 after its entry."""
+    bench = WheelBench(dut)
+    await bench.reset()
+    failures = []
+    for timeout_us in (1, 7, 3):
+        await bench.set_timeout(timeout_us)
+        active = bench.sample()[0]
+        low, high = window(timeout_us)
+        entries = CYCLES_PER_US + 1
+        start = cycle_now()
+        samples = []  # (tick, ticks so far, quarantine end of the active wheel) of each cycle from start
+        for cycle in range(start, start + entries + high + 2):
+            await bench.to_middle(cycle)
+            until = dut.o_quar_until.value.integer
+            samples.append((int(dut.o_tick.value), dut.o_eighths.value.integer,
+                            (until >> (EIGHTHS_BITS * active)) & ((1 << EIGHTHS_BITS) - 1)))
+        held = []
+        for entry in range(entries):
+            end = samples[entry][2]
+            leave = next((cycle for cycle in range(entry + 1, len(samples))
+                          if samples[cycle][0] and samples[cycle][1] == end), None)
+            if leave is None or not low <= leave - entry <= high:
+                failures.append(f"T = {timeout_us} us: entry {entry} cycles after the load settled is held "
+                                f"{'past the samples' if leave is None else leave - entry} cycles, allowed {low} "
+                                f"to {high}")
+            else:
+                held.append(leave - entry)
+        if held:
+            cocotb.log.info("RESULT quarantine at T = %d us: %d entries held %d to %d cycles, allowed %d to %d",
+                            timeout_us, entries, min(held), max(held), low, high)
+    bench.watcher.kill()
+    assert not failures, f"{len(failures)} entries out of the window: " + "; ".join(failures[:6])
