@@ -243,6 +243,8 @@ A bank conflict between a fill write and an emission read stalls the emission re
 
 There are two timer wheels, because T is read when a piece's header is taken. A new T is loaded into a wheel that holds no piece that can still time out, and pieces move to it. While both wheels hold such pieces with other values, new pieces stay on the wheel in use. Quarantined tags do not hold a wheel. The prescaler also counts its eighth-microsecond ticks, and a tag that times out stores the tick at which its quarantine ends, 8 T ticks of its own wheel's T after its entry, in its expect and byte count flops, which a quarantined tag no longer needs. Quarantine therefore lasts more than T and at most one tick (72 cycles) longer, whatever T the wheel takes meanwhile.
 
+``o_far_pending`` drives Transactions Pending in side Y's Device Status. A tag counts from the cycle its piece's header is taken by TX Y until its last part is written or it times out, so orphaned pieces count and quarantined ones do not. Each tag has an ``own`` flag, set when the tag is issued and cleared by an event in which side Y fails, so pieces issued before a function reset of side Y no longer count even while their tags are held or a late ``np_started`` comes for them. The OR over the tags is registered.
+
 The emission reads only the read fields of the first piece from the context RAM, and keeps the next-piece link and the line of each piece's last DW in flops, so the walk never waits on a RAM read at a piece boundary. It releases a later piece's tag once its last line has been read, and the first piece's tag only once the answer has been read or built and its first completion has started on TX X. The first tag therefore stays held while an answer waits at the egress, as containment needs and as finding 2 of the tag model requires for error answers. Each taken answer has a slot in a 16-entry head ring, and the walk and the start set a done flag and a started flag in that slot. The head tag is released from the ring head once both are set.
 
 The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a chosen FIFO, which ``fcpl_started`` pops. The FIFO has room for the three headers that can be chosen and not yet started. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event.
@@ -277,6 +279,9 @@ The near side is X (the requester's side) and the far side is Y.
    * - unexpected completions, to cfg Y
      - ``o_unexp_valid``, ``o_unexp_hdr`` (``tlp_hdr_t``)
      - one pulse per logged unexpected completion, with its header
+   * - Transactions Pending, to cfg Y
+     - ``o_far_pending``
+     - registered, a piece issued for side Y's function is outstanding
    * - descriptors, to ord YX
      - ``o_desc_valid``, ``o_desc`` (``cpl_desc_t``)
      - push into the Cpl queue, never refused (one entry per tag)
@@ -339,7 +344,7 @@ Other units
    * - egr
      - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_chosen`` and ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
    * - cfg
-     - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first.
+     - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first. ``pending`` from ``tnb_npt`` YX is read as Transactions Pending.
 
 Containment
 -----------

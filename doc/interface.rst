@@ -318,7 +318,7 @@ Each side answers Type 0 configuration reads and writes of function 0 with a suc
      - Max_Payload_Size Supported 256 bytes (001b), Extended Tag Field Supported, Function Level Reset Capability.
    * - 0x78
      - Device Control, Device Status
-     - Control: Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enables (bits 3:0), Enable Relaxed Ordering (4, reset 1), Max_Payload_Size (7:5, reset 000b), Extended Tag Field Enable (8), Enable No Snoop (11, reset 1), Max_Read_Request_Size (14:12, reset 010b), Initiate Function Level Reset (15, reads 0). Status: Correctable, Non-Fatal, Fatal and Unsupported Request Detected (bits 19:16 of the DW) are RW1C, Transactions Pending (21) is RO.
+     - Control: Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enables (bits 3:0), Enable Relaxed Ordering (4, reset 1), Max_Payload_Size (7:5, reset 000b), Extended Tag Field Enable (8), Enable No Snoop (11, reset 1), Max_Read_Request_Size (14:12, reset 010b), Initiate Function Level Reset (15, reads 0). Status: Correctable, Non-Fatal, Fatal and Unsupported Request Detected (bits 19:16 of the DW) are RW1C, Transactions Pending (21) is RO and reads 1 while a piece that this side has sent for a read of the other host is outstanding, from the cycle TX takes its header until its last completion has arrived or it has timed out, leaving out pieces sent before the side's last function reset.
    * - 0x7C
      - Link Capabilities
      - Max Link Speed 5 (32 GT/s), Max Link Width 8

@@ -432,6 +432,8 @@ Tag tracker unit testbench (``test_npt.py``)
      - a change of T applies only to later pieces
    * - ``test_third_value_with_only_quarantined_tags``
      - reads at T = 2 us and then 1 us time out, and with only their tags in quarantine T = 3 us times the next read. With every other tag held, each quarantined tag returns within 2(T + T/8) of its own T
+   * - ``test_far_pending_while_pieces_outstanding``
+     - ``o_far_pending`` is high from a few cycles after a piece starts until its read is answered or it times out, and low otherwise, through the quarantine of the timed-out tag
    * - ``test_late_completion_dropped_in_quarantine``, ``test_quarantine_ends_within_window``
      - a late completion is reported, an orphan's is not, and the timed-out tag returns after more than 2T and by 2(T + T/8)
    * - ``test_aborted_part_waits_for_timeout``

@@ -29,6 +29,7 @@ module tnb_cfg
     input  logic                          i_msg_started,
     input  logic                          i_unexp_valid,
     input  tlp_hdr_t                      i_unexp_hdr,
+    input  logic                          i_pending,           // own reads outstanding far
     output logic       [TIMEOUT_US_W-1:0] o_timeout_us,
     output logic                          o_all_ones,
     input  logic                          i_cpl_chosen,        // local completion granted
@@ -274,6 +275,7 @@ module tnb_cfg
       .i_err_unsupported  (err_unsupported),
       .i_err_abort        (err_abort),
       .i_system_error_sent(system_error_sent),
+      .i_pending          (i_pending),
       .o_raise_cor        (raise_cor),
       .o_raise_nonfatal   (raise_nonfatal),
       .o_raise_fatal      (raise_fatal),

@@ -22,6 +22,7 @@ module tnb_cfg_space
     input  logic                      i_err_unsupported,
     input  logic                      i_err_abort,
     input  logic                      i_system_error_sent,
+    input  logic                      i_pending,            // Transactions Pending
     output logic                      o_raise_cor,
     output logic                      o_raise_nonfatal,
     output logic                      o_raise_fatal,
@@ -100,6 +101,7 @@ module tnb_cfg_space
   localparam int DEV_NONFATAL_DETECTED = 17;
   localparam int DEV_FATAL_DETECTED = 18;
   localparam int DEV_UR_DETECTED = 19;
+  localparam int DEV_PENDING = 21;
   localparam logic [2:0] MPS_RESET = 3'b000;
   localparam logic [2:0] MRRS_RESET = 3'b010;
 
@@ -230,6 +232,7 @@ module tnb_cfg_space
     dev_control_image[DEV_NONFATAL_DETECTED] = nonfatal_detected_r;
     dev_control_image[DEV_FATAL_DETECTED]    = fatal_detected_r;
     dev_control_image[DEV_UR_DETECTED]       = ur_detected_r;
+    dev_control_image[DEV_PENDING]           = i_pending;
   end
 
   // WRITES

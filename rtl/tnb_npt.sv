@@ -59,6 +59,7 @@ module tnb_npt
     input  logic                            i_ans_valid,
     input  np_desc_t                        i_ans_desc,
     output logic                            o_ans_pop,
+    output logic                            o_far_pending,         // Transactions Pending of side Y
     output logic                            o_idle
 );
 
@@ -177,6 +178,7 @@ module tnb_npt
       .o_read_stranded     (read_stranded),
       .o_read_gen          (read_gen),
       .o_reads_idle        (reads_idle),
+      .o_far_pending       (o_far_pending),
       .o_cost_release_valid(o_cost_release_valid),
       .o_cost_release      (o_cost_release)
   );

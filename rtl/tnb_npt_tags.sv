@@ -56,6 +56,7 @@ module tnb_npt_tags
     output logic [TAGS-1:0] o_read_stranded,
     output logic [TAGS-1:0] o_read_gen,
     output logic o_reads_idle,
+    output logic o_far_pending,  // pieces sent for the far side's function are outstanding
     output logic o_cost_release_valid,
     output logic [COST_W-1:0] o_cost_release
 );
@@ -113,6 +114,8 @@ module tnb_npt_tags
   logic [WHEEL_W-1:0] due_slot_nxt[TAGS];
   logic [TAGS-1:0] armed_r;
   logic [TAGS-1:0] armed_nxt;
+  logic [TAGS-1:0] own_r;  // issued since the far side's last function reset
+  logic [TAGS-1:0] own_nxt;
   logic [TAGS-1:0] wheel_r;  // wheel of the stamp
   logic [TAGS-1:0] wheel_nxt;
   logic [TAGS-1:0] pin_r;  // held for the read's answer until released
@@ -584,6 +587,7 @@ module tnb_npt_tags
       head_nxt[t]      = head_r[t];
       due_slot_nxt[t]  = due_slot_r[t];
       armed_nxt[t]     = armed_r[t];
+      own_nxt[t]       = own_r[t];
       wheel_nxt[t]     = wheel_r[t];
       pin_nxt[t]       = pin_r[t];
       expire_ends[t]   = 1'b0;
@@ -602,6 +606,7 @@ module tnb_npt_tags
         bytes_nxt[t]     = i_issue.piece_bytes;
         head_nxt[t]      = issue_head;
         armed_nxt[t]     = 1'b0;
+        own_nxt[t]       = 1'b1;
         pin_nxt[t]       = 1'b0;
       end
 
@@ -684,6 +689,9 @@ module tnb_npt_tags
           tag_state_nxt[t] = TAG_IDLE;
         end
       end
+      if (i_event && i_far_fail) begin
+        own_nxt[t] = 1'b0;
+      end
       if (event_link && (tag_state_nxt[t] inside {TAG_ORPHAN, TAG_QUAR})) begin
         tag_state_nxt[t] = pin_nxt[t] ? TAG_DONE : TAG_IDLE;
       end
@@ -711,15 +719,41 @@ module tnb_npt_tags
         tag_state_r[t] <= TAG_IDLE;
       end
       armed_r <= '0;
+      own_r   <= '0;
       pin_r   <= '0;
       mark_r  <= '0;
     end else begin
       tag_state_r <= tag_state_nxt;
       armed_r     <= armed_nxt;
+      own_r       <= own_nxt;
       pin_r       <= pin_nxt;
       mark_r      <= mark_nxt;
     end
   end
+
+  // PENDING ON THE FAR SIDE
+  // A piece is pending for the far side's function from its start on TX until its last part is
+  // written or it times out. A function reset of the far side ends it for the pieces issued
+  // before it, which may still be held or even sent.
+  logic [TAGS-1:0] pending_tags;
+  logic            far_pending_r;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      pending_tags[t] = own_r[t] && armed_r[t]
+          && (tag_state_r[t] inside {TAG_ISSUED, TAG_PARTIAL, TAG_ARRIVED, TAG_ORPHAN});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      far_pending_r <= 1'b0;
+    end else begin
+      far_pending_r <= (pending_tags != '0);
+    end
+  end
+
+  assign o_far_pending = far_pending_r;
 
   always_ff @(posedge i_clk) begin
     expect_r   <= expect_nxt;

@@ -323,6 +323,8 @@ module tnb_top
   logic ba_ord_idle;
   logic ab_npt_idle;
   logic ba_npt_idle;
+  logic ab_far_pending;  // pieces of host A's reads outstanding on side B
+  logic ba_far_pending;
   logic a_egr_idle;
   logic b_egr_idle;
   logic idle;
@@ -734,6 +736,7 @@ module tnb_top
       .i_ans_valid         (ab_ans_valid),
       .i_ans_desc          (ab_ans_desc),
       .o_ans_pop           (ab_ans_pop),
+      .o_far_pending       (ab_far_pending),
       .o_idle              (ab_npt_idle)
   );
 
@@ -791,6 +794,7 @@ module tnb_top
       .i_ans_valid         (ba_ans_valid),
       .i_ans_desc          (ba_ans_desc),
       .o_ans_pop           (ba_ans_pop),
+      .o_far_pending       (ba_far_pending),
       .o_idle              (ba_npt_idle)
   );
 
@@ -810,6 +814,7 @@ module tnb_top
       .o_loc_release     (a_loc_release),
       .i_unexp_valid     (ba_unexp_valid),
       .i_unexp_hdr       (ba_unexp_hdr),
+      .i_pending         (ba_far_pending),
       .o_cfg_state       (a_cfg_state),
       .o_timeout_us      (a_timeout_us),
       .o_all_ones        (a_all_ones),
@@ -858,6 +863,7 @@ module tnb_top
       .o_loc_release     (b_loc_release),
       .i_unexp_valid     (ab_unexp_valid),
       .i_unexp_hdr       (ab_unexp_hdr),
+      .i_pending         (ab_far_pending),
       .o_cfg_state       (b_cfg_state),
       .o_timeout_us      (b_timeout_us),
       .o_all_ones        (b_all_ones),

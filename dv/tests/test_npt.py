@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import FallingEdge
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
@@ -443,6 +444,52 @@ async def test_third_value_with_only_quarantined_tags(dut):
     await env.drain(limit=4000)
     await env.cycles(quarantine_cycles(3))
     await env.all_tags_usable()
+
+
+@cocotb.test()
+async def test_far_pending_while_pieces_outstanding(dut):
+    """o_far_pending is low with nothing sent, high from a piece's start on TX until its last part is written or
+    it times out, and low again while its tag is in quarantine."""
+    env = await start(dut, "pending_wren", watchdog=100_000, mrrs=2, timeout_us=1)
+    env.backpressure(issue=1.0, cpl_gap=0.0, near_pop=1.0, near_tx=1.0, queue_delay=(0, 0))
+    seen = {}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.i_clk)
+            seen[env.cycle] = bit(dut.o_far_pending)
+
+    watcher = cocotb.start_soon(watch())
+    await env.cycles(20)
+    silent = []
+    env.far.policy = lambda piece: Response(kind="none" if piece.read in silent else "data", hold=True)
+    held = env.read(PAGE, 256)  # two pieces of 512 bytes
+    await wait_for_starts(env, held.pieces, 200, "both pieces started")
+    await env.cycles(100)
+    env.far.release()
+    await env.wait_for(lambda: held.desc_cycle is not None, 400, "the answer of the held read")
+    await env.cycles(50)
+    lone = env.read(PAGE + 0x1000, 2)
+    silent.append(lone)
+    await env.wait_for(lambda: lone.desc_cycle is not None, 2 * timeout_ceiling(1), "the timeout of the silent read")
+    await env.cycles(400)  # its tag is in quarantine all along
+    watcher.kill()
+
+    # Expected level from the tracker's record of the pieces, with a few cycles of latency allowed at each edge
+    settle = 4
+    spans = [(held.pieces[0].start_cycle, held.desc_cycle), (lone.pieces[0].start_cycle, lone.desc_cycle)]
+    wrong = []
+    for cycle, level in sorted(seen.items()):
+        inside = any(begin + settle <= cycle <= end - settle for begin, end in spans)
+        outside = all(cycle < begin or cycle > end + settle for begin, end in spans)
+        if (inside and not level) or (outside and level):
+            wrong.append((cycle, level))
+    env.log.info("pieces outstanding from cycle %d to %d and %d to %d (descriptors)",
+                 spans[0][0], spans[0][1], spans[1][0], spans[1][1])
+    if wrong:
+        raise CheckFailure(f"o_far_pending wrong in {len(wrong)} cycles, first (cycle, level): {wrong[:4]}")
+    await env.drain(limit=1000)
+    env.finish()
 
 
 @cocotb.test()
