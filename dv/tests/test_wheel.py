@@ -291,7 +291,7 @@ async def test_quarantine_end_from_every_cycle_of_a_microsecond(dut):
         active = bench.sample()[0]
         low, high = window(timeout_us)
         entries = CYCLES_PER_US + 1
-        start = cycle_now()
+        start = cycle_now() + 1
         samples = []  # (tick, ticks so far, quarantine end of the active wheel) of each cycle from start
         for cycle in range(start, start + entries + high + 2):
             await bench.to_middle(cycle)
