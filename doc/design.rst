@@ -455,7 +455,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - msg X
      - Doorbells, scratchpads, MSI-X table and PBA, markers from egr X, the MSI-X writes toward TX X as a sixth egress source, and ``irq`` from cont.
 
-A read of a failed requester whose answer the emission had already taken can have released its head tag while later pieces still wait to be read. The discard stops the walk, so once it is over the emission frees each such read with one drop release, lowest head tag first, and the tracker reports idle. The read state reaches the emission three cycles after a release leaves it, so a stranded read is picked only when no release of any kind has left in the last three cycles. A head or piece release issued just before the event can free a read that the event has just stranded, and its pick must not be used.
+A read of a failed requester whose answer the emission had already taken can have released its head tag while later pieces still wait to be read. The discard stops the walk, so once it is over the emission frees each such read with one drop release, lowest head tag first, and the tracker reports idle. The read state reaches the emission two cycles after a release leaves it, and the pick is one cycle older, so a stranded read is dropped only when no release of any kind has left in the last three cycles. A head or piece release issued just before the event can free a read that the event has just stranded, and its pick must not be used.
 
 On an event that fails only Y, a read whose answer the emission took but whose first completion egr X has not chosen, and whose answer is not already synthesized, is recalled. The read goes back to the due state with ``ANSWER_SYNTH`` and flips its generation bit, and a new descriptor is pushed like those of the other reads outstanding at the event. Every piece of the emission compares the generation it took with the read's current one, so the recalled answer is dropped wherever it is:
 
