@@ -15,6 +15,7 @@ module tnb_cont
     output logic            o_a_link_reset,
     output logic            o_b_link_reset,
     output logic            o_event,
+    output logic            o_event_early,      // o_event of the next cycle
     output logic     [ 1:0] o_fail,             // bit 0 side A
     output logic     [ 1:0] o_fail_link,
     output logic     [ 1:0] o_fail_stall,
@@ -156,6 +157,7 @@ module tnb_cont
   end
 
   assign event_now = |side_event;
+  assign o_event_early = event_now;
 
   // FUNCTION RESET
   logic [RESET_COUNT_W-1:0] reset_count_r  [SIDES];
@@ -574,6 +576,9 @@ module tnb_cont
 
   a_fail_with_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event == (o_fail != '0));
+
+  a_event_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_early |=> o_event);
 
   a_fail_link_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fail_link & ~o_fail) == '0);
