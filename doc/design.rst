@@ -158,6 +158,8 @@ A marker is applied in the first cycle in which it is at the head of the posted 
 
 At an event the due markers are kept, and so is a marker at the head of the posted stage in the event cycle even if a write chosen before it has not started, because a chosen write counts as started for containment. Every marker behind them is dropped and counted like a write. If side Y failed, the kept markers still retire but do not reach ``tnb_msg`` Y, because side Y's function reset clears what they wrote and may already have ended when their beats are read.
 
+The arbiter grants nothing from the cycle before an event is acted on to the cycle after it. The cycle before is given by ``o_event_early`` of cont, which is the event decoded from cont's registered inputs one cycle ahead of ``o_event``. A chosen header reaches an idle port two cycles after its grant, so the last TLP granted before the block has begun by the event or is the one TLP allowed to follow the TLP on the port. While TX holds ``tready`` low, a second chosen header can wait in the skid entry. This gives the limits of the specification (Containment, Events) for every source and every event code.
+
 Storage
 -------
 
@@ -361,7 +363,7 @@ Containment
 Signals of tnb_cont
 ~~~~~~~~~~~~~~~~~~~
 
-All outputs are registered. ``x`` stands for ``a`` or ``b``.
+All outputs are registered, except ``o_event_early``. ``x`` stands for ``a`` or ``b``.
 
 .. list-table::
    :header-rows: 1
@@ -378,6 +380,9 @@ All outputs are registered. ``x`` stands for ``a`` or ``b``.
    * - ``o_event``, ``o_fail``, ``o_fail_link``
      - 1, 2, 2
      - one-cycle pulse of an event, the sides that failed in it (bit 0 side A), and per failed side whether it was a link down or hot reset (tags freed at once) rather than an FLR, Initiate FLR or stall (tags held)
+   * - ``o_event_early``
+     - 1
+     - the ``o_event`` pulse of the next cycle, decoded from the registered link-state inputs and the Initiate FLR and stall inputs. The egresses stop granting on it.
    * - ``o_fail_stall``
      - 2
      - per failed side, the event was its own egress stall (code 5 recorded for it), with the ``o_event`` pulse

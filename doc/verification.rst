@@ -856,7 +856,7 @@ The scoreboard judges every answer against the model. The test also checks that 
    * - ``test_flr_queue_local_requests``
      - configuration and BAR0 reads only: four short rounds per side (write at the head, in the middle and at the tail, TX held 0 to 60 cycles), then forty reads behind the write on each side with TX held 20 or 120 cycles, past the 32 grants
    * - ``test_flr_queue_with_live_traffic``
-     - the short rounds with window reads among the requests, while the other host sends window writes and reads toward the side that resets. Far completions of pieces sent before the reset reach RX after it and are logged as malformed where they are longer than 128 bytes. Known issue: a third piece of a split read from before the event starts on the failed side's TX where one may follow, see ``dv/known_issues.txt``
+     - the short rounds with window reads among the requests, while the other host sends window writes and reads toward the side that resets. Far completions of pieces sent before the reset reach RX after it and are logged as malformed where they are longer than 128 bytes.
    * - ``test_flr_queue_with_window_reads``
      - the short rounds with window reads among the requests
    * - ``test_flr_queue_past_the_grants``

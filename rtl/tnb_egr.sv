@@ -67,6 +67,7 @@ module tnb_egr
     input  logic                        i_link_reset,        // link down or hot reset, level
     input  logic                        i_func_reset,
     input  logic                        i_event,
+    input  logic                        i_event_early,       // i_event of the next cycle
     input  logic                        i_fail,              // this side failed in the event
     input  logic                        i_fail_link,         // by link down or hot reset
     input  logic                        i_fail_stall,        // by its own egress stall
@@ -105,9 +106,12 @@ module tnb_egr
 
   // CONTAINMENT CONTROL
   // No TLP is granted in the event cycle and the next, so every source and every unit that marks
-  // its queues on the event sees the same set of granted TLPs. A TLP granted before the event is
-  // sent, unless this side failed by link, in which case the TLP on the port is cut and the chosen
-  // one is discarded, or by its own stall, in which case only the chosen one is discarded.
+  // its queues on the event sees the same set of granted TLPs. The cycle before the event is
+  // blocked too. A header granted then would reach the port after the event behind the one that
+  // waits in the register slice, which is one unstarted TLP more than the event allows. A TLP
+  // granted before the event is sent, unless this side failed by link, in which case the TLP on
+  // the port is cut and the chosen one is discarded, or by its own stall, in which case only the
+  // chosen one is discarded.
   logic event_d_r;
   logic fail_event;
   logic stall_fail;
@@ -127,7 +131,7 @@ module tnb_egr
   assign link_cut = i_link_reset || (fail_event && i_fail_link);
 
   assign chosen_discard = (fail_event && i_fail_link) || stall_fail;
-  assign grant_block = i_event || event_d_r || i_func_reset || i_link_reset;
+  assign grant_block = i_event_early || i_event || event_d_r || i_func_reset || i_link_reset;
   assign local_flush = fail_event || i_func_reset || i_link_reset;
 
   always_ff @(posedge i_clk) begin

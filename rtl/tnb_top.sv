@@ -285,6 +285,7 @@ module tnb_top
   logic a_link_reset;
   logic b_link_reset;
   logic cont_event;
+  logic cont_event_early;
   logic [1:0] cont_fail;  // bit 0 side A
   logic [1:0] cont_fail_link;
   logic [1:0] cont_fail_stall;
@@ -958,6 +959,7 @@ module tnb_top
       .i_link_reset      (a_link_reset),
       .i_func_reset      (a_func_reset),
       .i_event           (cont_event),
+      .i_event_early     (cont_event_early),
       .i_fail            (cont_fail[0]),
       .i_fail_link       (cont_fail_link[0]),
       .i_fail_stall      (cont_fail_stall[0]),
@@ -1040,6 +1042,7 @@ module tnb_top
       .i_link_reset      (b_link_reset),
       .i_func_reset      (b_func_reset),
       .i_event           (cont_event),
+      .i_event_early     (cont_event_early),
       .i_fail            (cont_fail[1]),
       .i_fail_link       (cont_fail_link[1]),
       .i_fail_stall      (cont_fail_stall[1]),
@@ -1076,6 +1079,7 @@ module tnb_top
       .o_a_link_reset   (a_link_reset),
       .o_b_link_reset   (b_link_reset),
       .o_event          (cont_event),
+      .o_event_early    (cont_event_early),
       .o_fail           (cont_fail),
       .o_fail_link      (cont_fail_link),
       .o_fail_stall     (cont_fail_stall),

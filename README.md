@@ -107,7 +107,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The answer budget takes a read's cost back when its first completion has started and its data has been read out, a few beats before the last completion has left TX. Reads of a failed side never hand their cost back, and that side's budget is cleared by its function reset instead.
 - The formal proofs run at small sizes. Ordering in `tnb_ord` is proved only with smaller queues and arrival numbers than the package gives, and under stamp windows for reads and for completions without the bypass bit. rx is proved to stamp reads and completion parts with exactly the count of writes it has numbered, which settles the read window, but the completion window is checked through rx and the tag tracker only to depth 18 at 4 tags (bounded), and the room in the queues and the other input rules of the ordering proof are asserted in simulation only. Reading the RTL shows that the completion window can be broken. A whole read waits behind every lower head tag in the descriptor pick, so a burst of timeouts can hold its descriptor while writes arrive on the same RX stream, and after more than about 120 expiries its stamp can fall 64 or more numbers behind, where `tnb_ord` reads it as ahead and holds the completion until further writes retire. This was found by reading the RTL, and `test_read_stamp_wait` could not build it from the ports. The ordering proof allows a completion stamp to trail by less than half the ring, the most the queue compares without ambiguity. That a first piece is issued only on a tag whose read is free is proved at 4 tags only, at 128 tags one answer per read is proved given that rule and checked without it to depth 10 (bounded), and the rules of the egress, the buffer and the emission that these proofs assume are asserted in simulation only. The egress TX order and framing are checked to depth 13 and the receive outcomes to depth 18 (bounded), because k-induction fails in its induction step and the invariants it needs were not written. Of the egress only the credit gate and the TX unit are proved, and `tnb_npt_buf` and the emission have no proofs of their own (doc/verification.rst, Formal).
 - After a recall the emission finishes the completion it is reading from the buffer (up to four line reads) before it drops it, and a read answered by a timeout before the event keeps the `ALL_ONES` mode it had when its answer was taken.
-- The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset and has one failing test in `dv/known_issues.txt`: with the other host's reads on the TX of the side that resets, a third piece of a split read from before the event starts on that TX after it, where the specification lets only one follow the piece that had begun with `tready` high, and it carries the side's Requester ID from before the reset.
+- The reference model follows the rule for requests behind an Initiate Function Level Reset write (interface specification, Containment, Events), and the sweeps of `test_cont_corners` go through it. It cannot see when a request leaves the receive pipeline, so it accepts a BAR0 read or refused request taken behind the write either completed once after the reset or dropped, and a write behind it to `CONT_CAUSE` or `CONT_DROPPED` leaves the event record or the count open until software clears it (no test sends one). `test_cont_flr_queue` queues reads across the reset.
 - The reference model decides a far completion in the cycle RX takes its header, from the state of that cycle, so a completion taken after a function reset of its side is judged with the reset Max_Payload_Size. It cannot see the cycle in which the function reset begins, so it takes a completion whose header RX takes in the three cycles after an FLR input rises or an Initiate Function Level Reset completion starts as discarded in the receive pipeline, and a completion dropped before the tag tracker leaves its piece to time out.
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so the controller keeps its unused grants across it, and the stall tests fail on a 33rd grant until the bridge keeps counting them (`dv/known_issues.txt`).
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
