@@ -158,6 +158,10 @@ A marker is applied in the first cycle in which it is at the head of the posted 
 
 At an event the due markers are kept, and so is a marker at the head of the posted stage in the event cycle even if a write chosen before it has not started, because a chosen write counts as started for containment. Every marker behind them is dropped and counted like a write. If side Y failed, the kept markers still retire but do not reach ``tnb_msg`` Y, because side Y's function reset clears what they wrote and may already have ended when their beats are read.
 
+The credit gate (``tnb_egr_credit``) charges a TLP's header credit and data credits to its class when the arbiter grants it, so the check of the next grant already counts every TLP that is chosen and not yet started. A granted TLP can still be dropped before TX takes its header. A link down or hot reset empties the register slice, and a failure by link or by the side's own stall discards the chosen TLP. ``tnb_egr_tx`` reports each such TLP one cycle later on one of three refund ports (out entry, skid entry and chosen TLP) with its source and the Length of its header, and the gate subtracts its credits from the consumed counters of its class. A TLP whose header was taken stays charged even when the rest of it is cut, because the link partner has received it. Whenever the egress holds no granted TLP, the consumed counters therefore hold exactly the credits of the headers that TX has taken. Only the global reset clears them.
+
+The gate takes no grant in the cycle a refund is applied or in the cycle after it, because the per-source sums prepared a cycle ahead still stand on the old count then. The margin reloaded in the refund cycle also stands on the old count, which only understates it. Refunds follow events only, so the throughput of normal traffic is unchanged.
+
 The arbiter grants nothing from the cycle before an event is acted on to the cycle after it. The cycle before is given by ``o_event_early`` of cont, which is the event decoded from cont's registered inputs one cycle ahead of ``o_event``. A chosen header reaches an idle port two cycles after its grant, so the last TLP granted before the block has begun by the event or is the one TLP allowed to follow the TLP on the port. While TX holds ``tready`` low, a second chosen header can wait in the skid entry. This gives the limits of the specification (Containment, Events) for every source and every event code.
 
 Storage
@@ -477,7 +481,7 @@ The emission's take stage takes an answer-only read only while no descriptor is 
 Where the containment build differs from the plan:
 
 - A window read blocked at ingress is not answered by cfg. It keeps its place in the NP queue with ``answer_only`` set, and ord hands it to the tag tracker, whose emission already builds Completer Abort and all-ones answers split at the near MPS. The NP entry reserved by its grant is used, so the grant counts are unchanged, and the answer is not ordered against posted writes.
-- The egress treats a TLP as started once the arbiter has chosen it, so on an event every chosen TLP is still sent (except on a failed side's TX after a link down or hot reset). While TX takes every beat that is at most one TLP ahead of the port, and while TX holds ``tready`` low a second chosen TLP can wait in the skid entry of the TX register slice. Dropping it would mean handing back credits and a read tag that were already charged. The specification states this (Containment, Events).
+- The egress treats a TLP as started once the arbiter has chosen it, so on an event every chosen TLP is still sent (except on a failed side's TX after a link down or hot reset). While TX takes every beat that is at most one TLP ahead of the port, and while TX holds ``tready`` low a second chosen TLP can wait in the skid entry of the TX register slice. Dropping it would mean handing back a read tag that was already issued. The specification states this (Containment, Events).
 
 Messages
 --------

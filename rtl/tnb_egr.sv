@@ -103,6 +103,7 @@ module tnb_egr
   localparam int CLASSES = FC_CLASSES;
   localparam int INLINE_W = 64;
   localparam int TAG_LSB = 32 + 8;  // tag field in header DW1
+  localparam int REFUNDS = 3;
 
   // CONTAINMENT CONTROL
   // No TLP is granted in the event cycle and the next, so every source and every unit that marks
@@ -357,6 +358,9 @@ module tnb_egr
   logic [CLASSES-1:0]                hdr_infinite;
   logic [CLASSES-1:0]                data_infinite;
   logic [SOURCES-1:0]                credit_ok;
+  logic [REFUNDS-1:0]                refund_valid;
+  logic [REFUNDS-1:0][ SOURCE_W-1:0] refund_source;
+  logic [REFUNDS-1:0][ LENGTH_W-1:0] refund_dw;
 
   always_comb begin
     hdr_limit[FC_P]       = i_fc_ph_limit;
@@ -375,7 +379,8 @@ module tnb_egr
 
   tnb_egr_credit #(
       .SOURCES     (SOURCES),
-      .SOURCE_CLASS(SOURCE_CLASS)
+      .SOURCE_CLASS(SOURCE_CLASS),
+      .REFUNDS     (REFUNDS)
   ) u_credit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -387,6 +392,9 @@ module tnb_egr
       .i_need_dw_granted(need_dw_granted),
       .i_grant          (grant),
       .i_advance        (advance),
+      .i_refund_valid   (refund_valid),
+      .i_refund_source  (refund_source),
+      .i_refund_dw      (refund_dw),
       .o_ok             (credit_ok)
   );
 
@@ -445,7 +453,10 @@ module tnb_egr
       .o_posted_started(posted_started),
       .o_forwarded_free(forwarded_free),
       .o_waiting       (tx_waiting),
-      .o_window_busy   (tx_window_busy)
+      .o_window_busy   (tx_window_busy),
+      .o_refund_valid  (refund_valid),
+      .o_refund_source (refund_source),
+      .o_refund_dw     (refund_dw)
   );
 
   // ROUND ROBIN

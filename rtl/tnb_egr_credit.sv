@@ -4,7 +4,9 @@ module tnb_egr_credit
 #(
     parameter  int        SOURCES               = 3,
     parameter  fc_class_e SOURCE_CLASS[SOURCES] = '{default: FC_P},
-    localparam int        CLASSES               = FC_CLASSES
+    parameter  int        REFUNDS               = 3,
+    localparam int        CLASSES               = FC_CLASSES,
+    localparam int        SOURCE_W              = $clog2(SOURCES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,6 +19,10 @@ module tnb_egr_credit
     input logic [SOURCES-1:0][LENGTH_W-1:0] i_need_dw_granted,
     input logic [SOURCES-1:0] i_grant,
     input logic [SOURCES-1:0] i_advance,  // head replaced, granted or discarded by its source
+    // granted TLPs dropped before TX took their header
+    input logic [REFUNDS-1:0] i_refund_valid,
+    input logic [REFUNDS-1:0][SOURCE_W-1:0] i_refund_source,
+    input logic [REFUNDS-1:0][LENGTH_W-1:0] i_refund_dw,
     output logic [SOURCES-1:0] o_ok
 );
 
@@ -75,6 +81,43 @@ module tnb_egr_credit
   logic [CLASSES-1:0]                data_charge;
   logic [CLASSES-1:0][FC_DATA_W-1:0] data_cons_granted;
   logic [CLASSES-1:0][FC_DATA_W-1:0] data_avail_granted;
+  logic                              refund_any;
+  logic                              refund_d_r;  // refund applied last cycle
+  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_refund;
+  logic [CLASSES-1:0][FC_DATA_W-1:0] data_refund;
+
+  // REFUNDS
+  // A refund never meets a charge, because the arbiter takes no grant while one is applied or in
+  // the cycle after it, when the per-source sums still stand on the old consumed counts.
+  assign refund_any = (i_refund_valid != '0);
+
+  fc_class_e                 refund_class  [REFUNDS];
+  logic      [FC_DATA_W-1:0] refund_credits[REFUNDS];
+
+  always_comb begin
+    for (int r = 0; r < REFUNDS; r++) begin
+      refund_class[r] = FC_P;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (i_refund_source[r] == SOURCE_W'(s)) begin
+          refund_class[r] = SOURCE_CLASS[s];
+        end
+      end
+      refund_credits[r] = FC_DATA_W'(i_refund_dw[r][LENGTH_W-1:2]) + FC_DATA_W'(|i_refund_dw[r][1:0]);
+    end
+  end
+
+  always_comb begin
+    hdr_refund  = '0;
+    data_refund = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REFUNDS; r++) begin
+        if (i_refund_valid[r] && (refund_class[r] == fc_class_e'(c))) begin
+          hdr_refund[c]  = hdr_refund[c] + 1'b1;
+          data_refund[c] = data_refund[c] + refund_credits[r];
+        end
+      end
+    end
+  end
 
   // CHARGE OF THIS CYCLE'S GRANT
   always_comb begin
@@ -96,14 +139,15 @@ module tnb_egr_credit
 
   // CLASS COUNTERS
   // A granted TLP is charged from sums prepared last cycle, so the grant only steers muxes here.
-  // A class that is not charged reloads its margin from the live limit.
+  // A class that is not charged reloads its margin from the live limit. In a refund cycle that
+  // margin still stands on the old count, which only understates it.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      hdr_cons_nxt[c] = hdr_charge[c] ? hdr_cons_r[c] + 1'b1 : hdr_cons_r[c];
+      hdr_cons_nxt[c] = hdr_charge[c] ? hdr_cons_r[c] + 1'b1 : hdr_cons_r[c] - hdr_refund[c];
       hdr_avail_nxt[c] = hdr_charge[c] ? hdr_avail_r[c] - 1'b1 : i_hdr_limit[c] - hdr_cons_r[c];
       hdr_ok_nxt[c] = i_hdr_infinite[c] || (hdr_charge[c] ? hdr_fits(hdr_avail_r[c] - FC_HDR_W'(2))
                                             : hdr_fits(hdr_avail_r[c] - FC_HDR_W'(1)));
-      data_cons_nxt[c] = data_charge[c] ? data_cons_granted[c] : data_cons_r[c];
+      data_cons_nxt[c] = data_charge[c] ? data_cons_granted[c] : data_cons_r[c] - data_refund[c];
       data_avail_nxt[c] = data_charge[c] ? data_avail_granted[c] : i_data_limit[c] - data_cons_r[c];
     end
   end
@@ -134,7 +178,7 @@ module tnb_egr_credit
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      o_ok[s] = hdr_ok_r[SOURCE_CLASS[s]] && data_ok_r[s];
+      o_ok[s] = hdr_ok_r[SOURCE_CLASS[s]] && data_ok_r[s] && !refund_any && !refund_d_r;
     end
   end
 
@@ -149,6 +193,7 @@ module tnb_egr_credit
       data_sum_r   <= '0;
       data_ok_r    <= '0;
       has_data_r   <= '0;
+      refund_d_r   <= 1'b0;
     end else begin
       hdr_cons_r   <= hdr_cons_nxt;
       hdr_avail_r  <= hdr_avail_nxt;
@@ -159,6 +204,7 @@ module tnb_egr_credit
       data_sum_r   <= data_sum_nxt;
       data_ok_r    <= data_ok_nxt;
       has_data_r   <= has_data_nxt;
+      refund_d_r   <= refund_any;
     end
   end
 
@@ -175,6 +221,16 @@ module tnb_egr_credit
 
   a_no_grant_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (data_charge != '0) |=> (i_grant == '0));
+
+  a_no_grant_near_refund :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refund_any || refund_d_r |-> (i_grant == '0));
+
+  for (genvar r = 0; r < REFUNDS; r++) begin : g_refund_check
+    a_refund_known_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_refund_valid[r] |-> (32'(i_refund_source[r]) < SOURCES));
+  end
 
   // Checked against the live limit, which is never below the one the gate used
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_check

@@ -9,7 +9,8 @@ module tnb_egr_tx
     parameter logic [SOURCES-1:0] SOURCE_FIFO = '0,  // payload read from a FIFO
     parameter logic [SOURCES-1:0] WINDOW = '0,  // traffic that crosses the bridge
     localparam int SOURCE_W = $clog2(SOURCES),
-    localparam int INLINE_W = 64
+    localparam int INLINE_W = 64,
+    localparam int REFUNDS = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,7 +48,11 @@ module tnb_egr_tx
     output logic o_posted_started,  // every chosen write has started
     output logic o_forwarded_free,
     output logic o_waiting,  // a TLP is chosen or its header waits
-    output logic o_window_busy
+    output logic o_window_busy,
+    // granted TLPs dropped last cycle before their header was taken
+    output logic [REFUNDS-1:0] o_refund_valid,
+    output logic [REFUNDS-1:0][SOURCE_W-1:0] o_refund_source,
+    output logic [REFUNDS-1:0][LENGTH_W-1:0] o_refund_dw
 );
 
   localparam logic [KEEP_W-1:0] KEEP_HDR_3DW = KEEP_W'(16'h0FFF);
@@ -416,6 +421,55 @@ module tnb_egr_tx
   assign o_cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
   assign o_discard_retire = discard_move && (sel_source_r == SOURCE_W'(SRC_POSTED)) && sel_retire_r;
 
+  // CREDIT REFUNDS
+  // The credits of a granted TLP are given back when it is dropped before the port takes its
+  // header. That is a header the cut clears from the slice or a chosen TLP discarded after a
+  // failure. A TLP cut after its header was taken stays charged, because the link partner counts
+  // it as received. The refund is registered to keep TX ready off the counter adders.
+  localparam int REFUND_OUT = 0;
+  localparam int REFUND_SKID = 1;
+  localparam int REFUND_CHOSEN = 2;
+
+  function automatic logic [LENGTH_W-1:0] payload_dw(input logic [2:0] fmt,
+                                                     input logic [LENGTH_W-1:0] length);
+    return fmt_has_data(fmt) ? length : '0;
+  endfunction
+
+  logic [REFUNDS-1:0]               refund_valid_r;
+  logic [REFUNDS-1:0]               refund_valid_nxt;
+  logic [REFUNDS-1:0][SOURCE_W-1:0] refund_source_r;
+  logic [REFUNDS-1:0][SOURCE_W-1:0] refund_source_nxt;
+  logic [REFUNDS-1:0][LENGTH_W-1:0] refund_dw_r;
+  logic [REFUNDS-1:0][LENGTH_W-1:0] refund_dw_nxt;
+
+  always_comb begin
+    refund_valid_nxt[REFUND_OUT]     = i_link_cut && out_valid_r && out_header_r && !started;
+    refund_source_nxt[REFUND_OUT]    = out_source_r;
+    refund_dw_nxt[REFUND_OUT]        = payload_dw(out_data_r[31:29], out_data_r[LENGTH_W-1:0]);
+    refund_valid_nxt[REFUND_SKID]    = i_link_cut && skid_valid_r && skid_header_r;
+    refund_source_nxt[REFUND_SKID]   = skid_source_r;
+    refund_dw_nxt[REFUND_SKID]       = payload_dw(skid_data_r[31:29], skid_data_r[LENGTH_W-1:0]);
+    refund_valid_nxt[REFUND_CHOSEN]  = discard_move;
+    refund_source_nxt[REFUND_CHOSEN] = sel_source_r;
+    refund_dw_nxt[REFUND_CHOSEN]     = payload_dw(sel_hdr_r[0][31:29], sel_hdr_r[0][LENGTH_W-1:0]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_valid_r  <= '0;
+      refund_source_r <= '0;
+      refund_dw_r     <= '0;
+    end else begin
+      refund_valid_r  <= refund_valid_nxt;
+      refund_source_r <= refund_source_nxt;
+      refund_dw_r     <= refund_dw_nxt;
+    end
+  end
+
+  assign o_refund_valid = refund_valid_r;
+  assign o_refund_source = refund_source_r;
+  assign o_refund_dw = refund_dw_r;
+
   // PAYLOAD OWNERSHIP
   // Beats of dropped entries are popped only once the TLPs chosen before them hold no FIFO beat.
   // A dropped write or a marker also waits until every chosen write has started, because it
@@ -543,6 +597,10 @@ module tnb_egr_tx
 
   a_sel_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant != '0 |-> sel_free);
+
+  a_no_refund_with_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refund_valid_nxt != '0 |-> i_grant == '0);
 
   a_one_source_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));

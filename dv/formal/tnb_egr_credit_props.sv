@@ -4,7 +4,9 @@ module tnb_egr_credit_props
 #(
     parameter  int        SOURCES               = 3,
     parameter  fc_class_e SOURCE_CLASS[SOURCES] = '{default: FC_P},
-    localparam int        CLASSES               = FC_CLASSES
+    parameter  int        REFUNDS               = 3,
+    localparam int        CLASSES               = FC_CLASSES,
+    localparam int        SOURCE_W              = $clog2(SOURCES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,6 +18,9 @@ module tnb_egr_credit_props
     input logic [SOURCES-1:0][LENGTH_W-1:0] i_need_dw_granted,
     input logic [SOURCES-1:0] i_grant,
     input logic [SOURCES-1:0] i_advance,
+    input logic [REFUNDS-1:0] i_refund_valid,
+    input logic [REFUNDS-1:0][SOURCE_W-1:0] i_refund_source,
+    input logic [REFUNDS-1:0][LENGTH_W-1:0] i_refund_dw,
     input logic [SOURCES-1:0] i_ok,
     input logic [CLASSES-1:0][FC_HDR_W-1:0] i_hdr_consumed,  // the gate's own counters
     input logic [CLASSES-1:0][FC_DATA_W-1:0] i_data_consumed,
@@ -23,7 +28,8 @@ module tnb_egr_credit_props
     input logic [CLASSES-1:0][FC_DATA_W-1:0] i_data_avail,
     input logic [SOURCES-1:0][FC_DATA_W-1:0] i_data_left,  // avail less the head
     input logic [SOURCES-1:0][FC_DATA_W-1:0] i_data_sum,  // consumed plus the head
-    input logic [SOURCES-1:0] i_has_data
+    input logic [SOURCES-1:0] i_has_data,
+    input logic i_refund_hold  // the gate's flag of a refund applied last cycle
 );
 
   localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
@@ -66,6 +72,61 @@ module tnb_egr_credit_props
     granted_credits = FC_DATA_W'((32'(granted_dw) + 32'd3) / 32'd4);
   end
 
+  // REFUNDED TLPS
+  // A TLP dropped before TX took its header returns one header credit and the data credits of its
+  // payload to its class
+  logic [CLASSES-1:0][FC_HDR_W-1:0] hdr_returned;
+  logic [CLASSES-1:0][FC_DATA_W-1:0] data_returned;
+  logic refunded;
+  logic refunded_r;
+  logic [CLASSES-1:0] data_returned_seen_r;  // data refunded since reset
+
+  fc_class_e returned_class[REFUNDS];
+  logic [FC_DATA_W-1:0] returned_credits[REFUNDS];
+  logic sources_known;
+
+  always_comb begin
+    sources_known = 1'b1;
+    for (int r = 0; r < REFUNDS; r++) begin
+      returned_class[r] = FC_P;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (32'(i_refund_source[r]) == s) begin
+          returned_class[r] = SOURCE_CLASS[s];
+        end
+      end
+      if (i_refund_valid[r] && (32'(i_refund_source[r]) >= SOURCES)) begin
+        sources_known = 1'b0;
+      end
+      returned_credits[r] = FC_DATA_W'(((LENGTH_W + 2)'(i_refund_dw[r]) + (LENGTH_W + 2)'(3)) / 4);
+    end
+    hdr_returned  = '0;
+    data_returned = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int r = 0; r < REFUNDS; r++) begin
+        if (i_refund_valid[r] && (returned_class[r] == fc_class_e'(c))) begin
+          hdr_returned[c]  = hdr_returned[c] + 1'b1;
+          data_returned[c] = data_returned[c] + returned_credits[r];
+        end
+      end
+    end
+  end
+
+  assign refunded = (i_refund_valid != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refunded_r           <= 1'b0;
+      data_returned_seen_r <= '0;
+    end else begin
+      refunded_r <= refunded;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (data_returned[c] != '0) begin
+          data_returned_seen_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // REFERENCE CONSUMED COUNTERS
   logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_used_r;
   logic [CLASSES-1:0][FC_DATA_W-1:0] data_used_r;
@@ -87,9 +148,16 @@ module tnb_egr_credit_props
     if (!i_rst_n) begin
       hdr_used_r  <= '0;
       data_used_r <= '0;
-    end else if (granted) begin
-      hdr_used_r[granted_class]  <= hdr_used_r[granted_class] + 1'b1;
-      data_used_r[granted_class] <= data_used_r[granted_class] + granted_credits;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (granted && (granted_class == fc_class_e'(c))) begin
+          hdr_used_r[c]  <= hdr_used_r[c] + 1'b1;
+          data_used_r[c] <= data_used_r[c] + granted_credits;
+        end else begin
+          hdr_used_r[c]  <= hdr_used_r[c] - hdr_returned[c];
+          data_used_r[c] <= data_used_r[c] - data_returned[c];
+        end
+      end
     end
   end
 
@@ -134,8 +202,26 @@ module tnb_egr_credit_props
   assign consumed_match = (i_hdr_consumed == hdr_used_r) && (i_data_consumed == data_used_r);
 
   // A source shown ok has credit for its head, unless data was charged last cycle, when the
-  // arbiter takes no grant
+  // arbiter takes no grant. No source is shown ok while a refund is applied or in the cycle after.
   logic ok_sound;
+  logic refund_quiet;
+
+  assign refund_quiet = !(refunded || refunded_r) || (i_ok == '0);
+
+  // TX drops no granted TLP in the cycle of a grant, so no refund follows a grant directly, and it
+  // names only real sources
+  logic granted_r;
+  logic refund_legal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted_r <= 1'b0;
+    end else begin
+      granted_r <= granted;
+    end
+  end
+
+  assign refund_legal = !(refunded && granted_r) && sources_known;
 
   always_comb begin
     ok_sound = 1'b1;
@@ -190,8 +276,8 @@ module tnb_egr_credit_props
       end
       if (out_of_reset_r && !data_granted_r && i_has_data[s] &&
           !i_data_infinite[SOURCE_CLASS[s]] &&
-          ((i_data_sum[s] != data_used_r[SOURCE_CLASS[s]] +
-            FC_DATA_W'((32'(head_dw_r[s]) + 32'd3) / 32'd4)) ||
+          ((!refunded_r && (i_data_sum[s] != data_used_r[SOURCE_CLASS[s]] +
+            FC_DATA_W'((32'(head_dw_r[s]) + 32'd3) / 32'd4))) ||
            (i_data_left[s] != data_avail_r[SOURCE_CLASS[s]] -
             FC_DATA_W'((32'(head_dw_r[s]) + 32'd3) / 32'd4)))) begin
         gate_state_legal = 1'b0;
@@ -215,6 +301,7 @@ module tnb_egr_credit_props
       u_limits_legal : assume (limits_legal);
       u_infinite_stable : assume (infinite_stable);
       u_grant_legal : assume (grant_legal);
+      u_refund_legal : assume (refund_legal);
     end
     if (i_rst_n && out_of_reset_r) begin
       u_limits_grow : assume (limits_grow);
@@ -225,11 +312,16 @@ module tnb_egr_credit_props
     if (i_rst_n) begin
       p_consumed_match : assert (consumed_match);
       p_ok_sound : assert (ok_sound);
+      p_refund_quiet : assert (refund_quiet);
+      p_refund_hold : assert (i_refund_hold == refunded_r);
       p_gate_state_legal : assert (gate_state_legal);
       p_hdr_fits : assert (hdr_fits);
       p_data_fits : assert (data_fits);
       c_data_grant :
       cover (granted && (granted_dw > LENGTH_W'(4)) && !i_data_infinite[granted_class]);
+      c_grant_after_refund :
+      cover (granted && (granted_dw != '0) && data_returned_seen_r[granted_class] &&
+             !i_data_infinite[granted_class]);
     end
   end
 `else
@@ -269,6 +361,12 @@ module tnb_egr_credit_props
   a_credit_ok_sound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) limits_kept |-> ok_sound);
 
+  a_credit_refund_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refund_quiet);
+
+  a_credit_refund_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refund_legal);
+
   a_credit_gate_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) limits_kept |-> gate_state_legal);
 `endif
@@ -277,7 +375,8 @@ endmodule
 
 bind tnb_egr_credit tnb_egr_credit_props #(
     .SOURCES     (SOURCES),
-    .SOURCE_CLASS(SOURCE_CLASS)
+    .SOURCE_CLASS(SOURCE_CLASS),
+    .REFUNDS     (REFUNDS)
 ) u_egr_credit_props (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -289,6 +388,9 @@ bind tnb_egr_credit tnb_egr_credit_props #(
     .i_need_dw_granted(i_need_dw_granted),
     .i_grant          (i_grant),
     .i_advance        (i_advance),
+    .i_refund_valid   (i_refund_valid),
+    .i_refund_source  (i_refund_source),
+    .i_refund_dw      (i_refund_dw),
     .i_ok             (o_ok),
     .i_hdr_consumed   (hdr_cons_r),
     .i_data_consumed  (data_cons_r),
@@ -296,5 +398,6 @@ bind tnb_egr_credit tnb_egr_credit_props #(
     .i_data_avail     (data_avail_r),
     .i_data_left      (data_left_r),
     .i_data_sum       (data_sum_r),
-    .i_has_data       (has_data_r)
+    .i_has_data       (has_data_r),
+    .i_refund_hold    (refund_d_r)
 );

@@ -7,31 +7,34 @@ module tnb_egr_tx_props
     parameter logic [SOURCES-1:0] SOURCE_FIFO = '0,
     parameter int QUEUE = 6,  // above the TLPs the unit holds before their header leaves
     parameter int POPS = 8,  // FIFO beats popped ahead of the port, per FIFO
+    parameter int REFUNDS = 3,
     localparam int QUEUE_W = $clog2(QUEUE + 1),
     localparam int POP_W = $clog2(POPS),
     localparam int SOURCE_W = $clog2(SOURCES)
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic     [ DATA_W-1:0] i_tx_tdata,
-    input logic                   i_tx_tlast,
-    input logic                   i_tx_tvalid,
-    input logic                   i_tx_tready,
-    input logic                   i_decide,
-    input logic     [SOURCES-1:0] i_grant,
-    input tlp_hdr_t               i_stage_hdr     [SOURCES],
-    input logic     [BEATS_W-1:0] i_stage_beats   [SOURCES],
-    input logic     [       63:0] i_stage_data    [SOURCES],
-    input logic                   i_pld_valid,
-    input logic     [ DATA_W-1:0] i_pld_data,
-    input logic                   i_pld_pop,
-    input logic                   i_fcpl_pld_valid,
-    input logic     [ DATA_W-1:0] i_fcpl_pld_data,
-    input logic                   i_fcpl_pld_pop,
-    input logic                   i_link_reset,
-    input logic                   i_link_cut,
-    input logic                   i_link_failed,
-    input logic                   i_waiting
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic     [ DATA_W-1:0]               i_tx_tdata,
+    input logic                                 i_tx_tlast,
+    input logic                                 i_tx_tvalid,
+    input logic                                 i_tx_tready,
+    input logic                                 i_decide,
+    input logic     [SOURCES-1:0]               i_grant,
+    input tlp_hdr_t                             i_stage_hdr     [SOURCES],
+    input logic     [BEATS_W-1:0]               i_stage_beats   [SOURCES],
+    input logic     [       63:0]               i_stage_data    [SOURCES],
+    input logic                                 i_pld_valid,
+    input logic     [ DATA_W-1:0]               i_pld_data,
+    input logic                                 i_pld_pop,
+    input logic                                 i_fcpl_pld_valid,
+    input logic     [ DATA_W-1:0]               i_fcpl_pld_data,
+    input logic                                 i_fcpl_pld_pop,
+    input logic                                 i_link_reset,
+    input logic                                 i_link_cut,
+    input logic                                 i_link_failed,
+    input logic                                 i_waiting,
+    input logic     [REFUNDS-1:0]               i_refund_valid,
+    input logic     [REFUNDS-1:0][LENGTH_W-1:0] i_refund_dw
 );
 
   // The proof assumes that the TLPs queued at once differ in their signature, so that a header on
@@ -45,6 +48,7 @@ module tnb_egr_tx_props
   localparam int BYTE_W = 8;
 `endif
   localparam int NUM_W = 8;
+  localparam int LEDGER_DW_W = NUM_W + LENGTH_W;
   localparam logic [1:0] KIND_POSTED = 2'd0;  // payload from the posted FIFO
   localparam logic [1:0] KIND_FORWARDED = 2'd1;  // payload from the forwarded completion FIFO
   localparam logic [1:0] KIND_INLINE = 2'd2;
@@ -279,6 +283,50 @@ module tnb_egr_tx_props
     end
   end
 
+  // CREDIT LEDGER
+  // Every granted TLP either has its header taken by the port or is refunded, once, with the
+  // payload DWs of its header. Both counts are back to zero whenever the unit holds no header and
+  // no refund is on its way. This is checked in simulation only, because it made the bounded proof
+  // miss its time limit.
+  logic [NUM_W-1:0] ledger_tlps_r;
+  logic [NUM_W-1:0] ledger_tlps_nxt;
+  logic [LEDGER_DW_W-1:0] ledger_dw_r;
+  logic [LEDGER_DW_W-1:0] ledger_dw_nxt;
+  tlp_dw0_t port_dw0;
+  logic ledger_settled;
+
+  assign port_dw0 = tlp_dw0_t'(i_tx_tdata[31:0]);
+
+  always_comb begin
+    ledger_tlps_nxt = ledger_tlps_r + NUM_W'(granted) - NUM_W'(header_beat);
+    ledger_dw_nxt   = ledger_dw_r;
+    if (granted && granted_has_data) begin
+      ledger_dw_nxt = ledger_dw_nxt + LEDGER_DW_W'(granted_dw0.length);
+    end
+    if (header_beat && fmt_has_data(port_dw0.fmt)) begin
+      ledger_dw_nxt = ledger_dw_nxt - LEDGER_DW_W'(port_dw0.length);
+    end
+    for (int r = 0; r < REFUNDS; r++) begin
+      if (i_refund_valid[r]) begin
+        ledger_tlps_nxt = ledger_tlps_nxt - 1'b1;
+        ledger_dw_nxt   = ledger_dw_nxt - LEDGER_DW_W'(i_refund_dw[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ledger_tlps_r <= '0;
+      ledger_dw_r   <= '0;
+    end else begin
+      ledger_tlps_r <= ledger_tlps_nxt;
+      ledger_dw_r   <= ledger_dw_nxt;
+    end
+  end
+
+  assign ledger_settled = i_waiting || (i_refund_valid != '0) ||
+      ((ledger_tlps_r == '0) && (ledger_dw_r == '0));
+
   // RULES
   logic header_known;
   logic header_last;
@@ -449,6 +497,9 @@ module tnb_egr_tx_props
 
   a_tx_no_grant_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) no_grant_after_data);
+
+  a_tx_ledger_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ledger_settled);
 `endif
 
 endmodule
@@ -456,7 +507,8 @@ endmodule
 bind tnb_egr_tx tnb_egr_tx_props #(
     .SOURCES      (SOURCES),
     .SRC_FORWARDED(SRC_FORWARDED),
-    .SOURCE_FIFO  (SOURCE_FIFO)
+    .SOURCE_FIFO  (SOURCE_FIFO),
+    .REFUNDS      (REFUNDS)
 ) u_egr_tx_props (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -478,5 +530,7 @@ bind tnb_egr_tx tnb_egr_tx_props #(
     .i_link_reset    (i_link_reset),
     .i_link_cut      (i_link_cut),
     .i_link_failed   (i_link_failed),
-    .i_waiting       (o_waiting)
+    .i_waiting       (o_waiting),
+    .i_refund_valid  (o_refund_valid),
+    .i_refund_dw     (o_refund_dw)
 );
