@@ -32,10 +32,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
+# The outputs of tnb_cont come straight from flops on a short clock tree, so hold repair adds
+# about three buffers for each cell of logic, and detailed placement finds no room for them at 40 %
+ifeq ($(DESIGN_NAME),tnb_cont)
+export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired 20 ps past zero, because the parasitics of detailed routing took up to 16 ps
+# of hold slack at the fast corner from a tnb_cont that met hold after global routing
+export HOLD_SLACK_MARGIN = 20
 
 # LAYOUT HOOKS
 export PRE_CTS_TCL = $(TNB_ROOT)/syn/pnr_hold.tcl
