@@ -73,7 +73,7 @@ Configuration space (``test_config.py``)
    * - ``test_bar0_id_windows_and_side_read``
      - ``ID``, ``WINDOWS`` and ``SIDE``, one and two DW reads, partial byte enables and 10-bit tags with TC and attributes
    * - ``test_transactions_pending_while_a_piece_is_outstanding``
-     - far latency 3,000 cycles: 50 cycles after the piece of a 16-DW read of host A leaves TX B, Transactions Pending reads 1 on side B, whose function sent the piece, and 0 on side A. It reads 0 on both once the piece has completed, and the same again with a piece that times out. Known failure, see ``dv/known_issues.txt``
+     - far latency 3,000 cycles: 50 cycles after the piece of a 16-DW read of host A leaves TX B, Transactions Pending reads 1 on side B, whose function sent the piece, and 0 on side A. It reads 0 on both once the piece has completed, and the same again with a piece that times out
 
 The model decodes a configuration read before it knows when pieces leave, so the scoreboard leaves Transactions Pending open in every configuration read, and only this test checks it, against ``Model.transactions_pending``.
 
@@ -260,7 +260,7 @@ Completion timeout and read throughput (``test_read_timeout.py``, ``test_read_pe
    * - ``test_completion_in_quarantine_dropped_and_logged``
      - a completion for a timed-out piece during its quarantine is dropped, logged with cause 9 and counted
    * - ``test_third_value_after_both_quarantined``
-     - for each host, reads that the far side never answers at T = 2 us and then T = 1 us, each answered before the next is sent, so only their two tags are in quarantine when T = 3 us is written. The next read must be answered more than 1,725 and at most 1,973 cycles after its piece. Known failure, see ``dv/known_issues.txt``
+     - for each host, reads that the far side never answers at T = 2 us and then T = 1 us, each answered before the next is sent, so only their two tags are in quarantine when T = 3 us is written. The next read must be answered more than 1,725 and at most 1,973 cycles after its piece
    * - ``test_multi_piece_timeout_one_answer_late_data_dropped``
      - one piece of a split read times out: exactly one answer, and the other pieces' late data dropped without a log
    * - ``test_timeout_not_early_on_reused_tag``
@@ -585,7 +585,7 @@ Each test gives one TX a credit window of a single TLP in one class and returns 
    * - ``test_reenumeration_after_link_down_with_two_completion_credits``
      - two completion header credits on TX B, held while idle so that an answer waits on the port with another behind it, then a link down of B. Every configuration request of the re-enumeration must complete
 
-All eight are known failures, see ``dv/known_issues.txt``. We ran them once with each window widened (PH 2, CPLH 2, NPH 2, PD 20, and CPLH 3 in the last test) and all eight passed on the same RTL, so the rest of each sequence holds once the credits of the dropped TLPs come back.
+With each window one credit wider (PH 2, CPLH 2, NPH 2, PD 20, and CPLH 3 in the last test) every sequence completes even if the credits of the dropped TLP never come back, so each test depends on exactly the credits it checks.
 
 Doorbells, scratchpads and MSI-X (``test_msg.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -742,7 +742,7 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
    * - ``test_stall_requests_on_old_grants_after_reset``
      - TX B stops after the header with only the six writes behind it. Host B queues eight configuration reads on grants received before the stall while its RX stream is paused, and the model decides them when RX B is released after the function reset has ended. The reads must be taken then and answered with SC once the partner resumes, and neither controller may hold more than 32 unused grants.
 
-The controller model keeps its unused grants across the function reset that a stall starts, because that reset is not seen at the ports. Until the bridge keeps counting those grants too, every test of this module fails on a 33rd grant (``dv/known_issues.txt``).
+The controller model keeps its unused grants across the function reset that a stall starts, because that reset is not seen at the ports, and the bridge keeps counting them (Reset). A 33rd unused grant fails the test.
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -838,7 +838,7 @@ These tests reach places the other containment tests do not: local completions a
    * - ``test_local_completion_at_own_link_down``
      - link down of B from four cycles before to two after TX B takes a configuration read answer: at most one answer, a configuration read presented as the reset ends completes, and 40 local reads after each re-arm all complete
    * - ``test_local_completion_at_own_flr``
-     - the same with FLR of B. It is skipped in the full run because one offset stops the simulation (see ``dv/known_issues.txt``), and runs with ``TESTCASE``
+     - the same with FLR of B.
 
 Requests queued across an Initiate FLR (``test_cont_flr_queue.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -862,7 +862,7 @@ The scoreboard judges every answer against the model. The test also checks that 
    * - ``test_flr_queue_past_the_grants``
      - forty reads of all three kinds behind the write on each side
    * - ``test_flr_queue_fixed_queues``
-     - the short rounds of all three kinds with nothing sent after the planned requests. The RTL assertion ``a_started_popped`` stops the simulation in this test (known issue), so it is marked skip in ``make test`` and runs when named with ``TESTCASE``
+     - the short rounds of all three kinds with nothing sent after the planned requests
 
 Writes taken just before an event (``test_cont_rearm.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -882,7 +882,7 @@ Each round starts from a contained bridge whose last event has ended and whose f
    * - ``test_cause_clear_before_flr_keeps_new_record``
      - the record holds an FLR of B, host A and then host B write 1 to ``CONT_CAUSE`` bit 31, and B fails again. Whether the clear is applied before the event or lost, both hosts must read the FLR of B
    * - ``test_dropped_clear_before_flr_keeps_new_count``
-     - three writes dropped while contained, re-arm, four writes toward B held by posted credit, then a write of 0 to ``CONT_DROPPED`` from host A and then host B before the FLR of B. ``CONT_DROPPED`` must read 4, or 7 when the clear is lost, and the four writes never reach TX B
+     - three writes dropped while contained, re-arm, four writes toward B held by posted credit, then a write of 0 to ``CONT_DROPPED`` from host A and then host B before the FLR of B. ``CONT_DROPPED`` must read 4 after host A's clear, and 4 or 7 after host B's, which may be discarded with the receive pipeline of the failed side, and the four writes never reach TX B
 
 Events behind started TLPs (``test_cont_after_event.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -894,16 +894,16 @@ Events behind started TLPs (``test_cont_after_event.py``)
    * - test
      - checks
    * - ``test_peer_spads_behind_held_write_across_event``
-     - host X sends a 64-DW window write and two ``PEER_SPAD`` writes toward Y. TX Y takes the header of the window write and holds ``tready`` low, side X gets a hot reset or FLR 10, 40 or 70 cycles later (X alternating between A and B), and TX Y is released 40 cycles after the event. Both scratchpads of Y must hold their new values, ``CONT_DROPPED`` must read 0 and the record must show the event. The test tells the scoreboard of every header taken on TX, so the model applies a peer write once the posted writes ahead of it have started rather than finished
+     - host X sends a 64-DW window write and two ``PEER_SPAD`` writes toward Y. TX Y takes the header of the window write and holds ``tready`` low, side X gets a hot reset or FLR 10, 40 or 70 cycles later (X alternating between A and B), and TX Y is released 40 cycles after the event. Both scratchpads of Y must hold their new values, ``CONT_DROPPED`` must read 0 and the record must show the event. The model applies a peer write once the posted writes ahead of it have started on TX
    * - ``test_peer_doorbell_behind_held_write_across_event``
      - the same with one ``PEER_SPAD`` write and a ``PEER_DB_SET`` write, both sides with MSI-X enabled and the doorbell unmasked. The scratchpad and ``DB_STATUS`` must be set, and exactly one MSI-X write of the doorbell must leave TX Y, after the window write
    * - ``test_pieces_after_requester_event_tx_ready``
-     - side A's Max_Read_Request_Size is 128 and host B reads 4 KB, so pieces leave TX A one a cycle with no backpressure. B's link down, hot reset or FLR input is first sampled 4, 9 or 15 cycles after the first piece. The change of the input counts from the edge before the one that samples it, so the event is acted on one edge after the sample, the piece presented there has begun and one more may follow. No piece may be presented later. Known issue, see ``dv/known_issues.txt``
+     - side A's Max_Read_Request_Size is 128 and host B reads 4 KB, so pieces leave TX A one a cycle with no backpressure. B's link down, hot reset or FLR input is first sampled 4, 9 or 15 cycles after the first piece. The change of the input counts from the edge before the one that samples it, so the event is acted on one edge after the sample, the piece presented there has begun and one more may follow. No piece may be presented later
 
 Requester FLR after an answer (``test_cont_answer_flr.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The test is alone in its module, because an RTL assertion that fails stops the simulation. Host B sends three 64-byte reads through its windows, and their answers leave TX B with ``tready`` low in half the cycles at random. ``i_b_flr`` rises 1 to 9 cycles after TX B takes the last beat of the first or second answer, three rounds per delay, and each round ends with re-enumeration and re-arm. Every assertion of the design must hold, every read must be answered with its data or not at all, and the scoreboard judges each completion against the model. Known issue, see ``dv/known_issues.txt``.
+The test is alone in its module, because an RTL assertion that fails stops the simulation. Host B sends three 64-byte reads through its windows, and their answers leave TX B with ``tready`` low in half the cycles at random. ``i_b_flr`` rises 1 to 9 cycles after TX B takes the last beat of the first or second answer, three rounds per delay, and each round ends with re-enumeration and re-arm. Every assertion of the design must hold, every read must be answered with its data or not at all, and the scoreboard judges each completion against the model.
 
 Design review findings
 ----------------------

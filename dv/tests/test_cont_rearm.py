@@ -232,8 +232,9 @@ async def test_cause_clear_before_flr_keeps_new_record(dut):
 async def test_dropped_clear_before_flr_keeps_new_count(dut):
     """CONT_DROPPED holds the writes dropped at ingress while contained. The bridge re-arms, four writes from
     host A wait for posted credit at TX B, a host writes 0 to CONT_DROPPED, RX takes it in cycle T, and i_b_flr
-    rises in T+0 to T+6, which drops the four writes. Whether the clear is applied before the event or lost,
-    CONT_DROPPED must count the four, so it reads the four alone or the four on top of the old count."""
+    rises in T+0 to T+6, which drops the four writes. A clear from the live host comes first, so CONT_DROPPED
+    reads the four alone. A clear from the failed host may be lost with its receive pipeline, so it may also read
+    the four on top of the old count."""
     env, failed = await contained_start(dut, "dropped_clear_before_flr_celadon", "B")
     live = failed.peer
     problems = []
@@ -271,9 +272,11 @@ async def test_dropped_clear_before_flr_keeps_new_count(dut):
             value = await settle_dropped(env, live)
             if delivered:
                 problems.append(f"{what}: {delivered} write(s) held by credit reached TX {failed.name}")
-            if value not in (dropped, old + dropped):
-                problems.append(f"{what}: CONT_DROPPED {value}, expected {dropped} (clear applied) or "
-                                f"{old + dropped} (clear lost)")
+            # The live side's clear comes first (Ordering). The failed side's may be discarded with its
+            # receive pipeline, and then the old count stays.
+            allowed = (dropped,) if writer is live else (dropped, old + dropped)
+            if value not in allowed:
+                problems.append(f"{what}: CONT_DROPPED {value}, expected one of {allowed}")
             cause = (await bar0(live, REG_CONT_CAUSE))[0]
             want = expected_cause(EVENT_FLR, failed.name)
             if cause & ~CONT_HAS_HEADER != want:
