@@ -158,9 +158,30 @@ A marker is applied in the first cycle in which it is at the head of the posted 
 
 At an event the due markers are kept, and so is a marker at the head of the posted stage in the event cycle even if a write chosen before it has not started, because a chosen write counts as started for containment. Every marker behind them is dropped and counted like a write. If side Y failed, the kept markers still retire but do not reach ``tnb_msg`` Y, because side Y's function reset clears what they wrote and may already have ended when their beats are read.
 
-The credit gate (``tnb_egr_credit``) charges a TLP's header credit and data credits to its class when the arbiter grants it, so the check of the next grant already counts every TLP that is chosen and not yet started. A granted TLP can still be dropped before TX takes its header. A link down or hot reset empties the register slice, and a failure by link or by the side's own stall discards the chosen TLP. ``tnb_egr_tx`` reports each such TLP one cycle later on one of three refund ports (out entry, skid entry and chosen TLP) with its source and the Length of its header, and the gate subtracts its credits from the consumed counters of its class. A TLP whose header was taken stays charged even when the rest of it is cut, because the link partner has received it. Whenever the egress holds no granted TLP, the consumed counters therefore hold exactly the credits of the headers that TX has taken. Only the global reset clears them.
+The credit gate (``tnb_egr_credit``) charges a TLP's header credit and data credits to its class when the arbiter grants it, so the check of the next grant already counts every TLP that is chosen and not yet started. A granted TLP can still be dropped before TX takes its header. A link down or hot reset empties the register slice, and a failure by link or by the side's own stall discards the chosen TLP. ``tnb_egr_tx`` reports each such TLP one cycle later on one of three refund ports (out entry, skid entry and chosen TLP) with its source and the Length of its header, and the gate gives its credits back to the consumed counters of its class. A TLP whose header was taken stays charged even when the rest of it is cut, because the link partner has received it. Whenever the egress holds no granted TLP and the gate holds no refund in flight, the consumed counters therefore hold exactly the credits of the headers that TX has taken. Only the global reset clears them.
 
-The gate takes no grant in the cycle a refund is applied or in the cycle after it, because the per-source sums prepared a cycle ahead still stand on the old count then. The margin reloaded in the refund cycle also stands on the old count, which only understates it. Refunds follow events only, so the throughput of normal traffic is unchanged.
+The refund is pipelined so that no stage holds more than one adder. In the cycle ``r`` in which the refunds are reported, we round each one up to data credits and add the first two refunds of every class, with the round-up of the first on the carry input of the adder. The third is rounded up on its own. The cycle after adds the two partial sums, and cycle ``r+2`` subtracts the result from the consumed counters, so a refunded TLP is no longer counted from cycle ``r+3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - refund step
+     - ``o_ok``
+   * - ``r``
+     - round-up and sum of the first two refunds of a class (``refund_pair_r``, ``refund_third_r``)
+     - as the credit checks give
+   * - ``r+1``
+     - sum of the partial sums (``hdr_refund_r``, ``data_refund_r``)
+     - as the credit checks give
+   * - ``r+2``
+     - consumed counters lowered (``refund_due_r``)
+     - low
+   * - ``r+3``
+     - per-source sums prepared from the lowered counters
+     - low
+
+The gate takes no grant in the cycle a refund is applied or in the cycle after it, because a grant would meet the refund in the first and would be charged from per-source sums prepared from the old count in the second. This block is kept in its own flop (``refund_hold_r``), so ``o_ok`` depends on flops only. A grant in cycle ``r`` or ``r+1`` is charged as usual and the refund is applied on top of its charge. The margins reloaded in cycle ``r+2`` still stand on the old count, which only understates them. Refunds follow events only, so the throughput of normal traffic is unchanged.
 
 The arbiter grants nothing from the cycle before an event is acted on to the cycle after it. The cycle before is given by ``o_event_early`` of cont, which is the event decoded from cont's registered inputs one cycle ahead of ``o_event``. A chosen header reaches an idle port two cycles after its grant, so the last TLP granted before the block has begun by the event or is the one TLP allowed to follow the TLP on the port. While TX holds ``tready`` low, a second chosen header can wait in the skid entry. This gives the limits of the specification (Containment, Events) for every source and every event code.
 

@@ -6,7 +6,10 @@ module tnb_egr_credit
     parameter  fc_class_e SOURCE_CLASS[SOURCES] = '{default: FC_P},
     parameter  int        REFUNDS               = 3,
     localparam int        CLASSES               = FC_CLASSES,
-    localparam int        SOURCE_W              = $clog2(SOURCES)
+    localparam int        SOURCE_W              = $clog2(SOURCES),
+    localparam int        REFUND_W              = LENGTH_W,
+    localparam int        HDR_REFUND_W          = 2,
+    localparam int        REFUND_SLOTS          = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -52,70 +55,103 @@ module tnb_egr_credit
     return sum;
   endfunction
 
+  function automatic logic [REFUND_W-1:0] add_carry(
+      input logic [REFUND_W-1:0] left, input logic [REFUND_W-1:0] right, input logic carry);
+    logic [REFUND_W-1:0] sum;
+    logic                unused_carry_bit;
+    {sum, unused_carry_bit} = {left, 1'b1} + {right, carry};
+    return sum;
+  endfunction
+
   // STATE
-  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_cons_r;
-  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_cons_nxt;
-  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_avail_r;  // limit minus consumed
-  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_avail_nxt;
-  logic [CLASSES-1:0]                hdr_ok_r;
-  logic [CLASSES-1:0]                hdr_ok_nxt;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_cons_r;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_cons_nxt;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_avail_r;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_avail_nxt;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] data_left_r;  // avail less the staged TLP
-  logic [SOURCES-1:0][FC_DATA_W-1:0] data_left_nxt;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] data_sum_r;  // consumed plus the staged TLP
-  logic [SOURCES-1:0][FC_DATA_W-1:0] data_sum_nxt;
-  logic [SOURCES-1:0]                data_ok_r;
-  logic [SOURCES-1:0]                data_ok_nxt;
-  logic [SOURCES-1:0]                has_data_r;
-  logic [SOURCES-1:0]                has_data_nxt;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] kept_left;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] kept_sum;
-  logic [SOURCES-1:0]                kept_ok;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] granted_left;
-  logic [SOURCES-1:0][FC_DATA_W-1:0] granted_sum;
-  logic [SOURCES-1:0]                granted_ok;
-  logic [CLASSES-1:0]                hdr_charge;
-  logic [CLASSES-1:0]                data_charge;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_cons_granted;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_avail_granted;
-  logic                              refund_any;
-  logic                              refund_d_r;  // refund applied last cycle
-  logic [CLASSES-1:0][ FC_HDR_W-1:0] hdr_refund;
-  logic [CLASSES-1:0][FC_DATA_W-1:0] data_refund;
+  logic [CLASSES-1:0][    FC_HDR_W-1:0] hdr_cons_r;
+  logic [CLASSES-1:0][    FC_HDR_W-1:0] hdr_cons_nxt;
+  logic [CLASSES-1:0][    FC_HDR_W-1:0] hdr_avail_r;  // limit minus consumed
+  logic [CLASSES-1:0][    FC_HDR_W-1:0] hdr_avail_nxt;
+  logic [CLASSES-1:0]                   hdr_ok_r;
+  logic [CLASSES-1:0]                   hdr_ok_nxt;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_cons_r;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_cons_nxt;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_avail_r;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_avail_nxt;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] data_left_r;  // avail less the staged TLP
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] data_left_nxt;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] data_sum_r;  // consumed plus the staged TLP
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] data_sum_nxt;
+  logic [SOURCES-1:0]                   data_ok_r;
+  logic [SOURCES-1:0]                   data_ok_nxt;
+  logic [SOURCES-1:0]                   has_data_r;
+  logic [SOURCES-1:0]                   has_data_nxt;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] kept_left;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] kept_sum;
+  logic [SOURCES-1:0]                   kept_ok;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] granted_left;
+  logic [SOURCES-1:0][   FC_DATA_W-1:0] granted_sum;
+  logic [SOURCES-1:0]                   granted_ok;
+  logic [CLASSES-1:0]                   hdr_charge;
+  logic [CLASSES-1:0]                   data_charge;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_cons_granted;
+  logic [CLASSES-1:0][   FC_DATA_W-1:0] data_avail_granted;
+  logic [CLASSES-1:0][    REFUND_W-1:0] refund_pair_r;  // first two refunds, first rounded up
+  logic [CLASSES-1:0][    REFUND_W-1:0] refund_pair_nxt;
+  logic [CLASSES-1:0][    REFUND_W-1:0] refund_third_r;  // third refund, rounded up
+  logic [CLASSES-1:0][    REFUND_W-1:0] refund_third_nxt;
+  logic [CLASSES-1:0]                   refund_round_r;  // round-up of the second refund
+  logic [CLASSES-1:0]                   refund_round_nxt;
+  logic [CLASSES-1:0][HDR_REFUND_W-1:0] refund_count_r;
+  logic [CLASSES-1:0][HDR_REFUND_W-1:0] refund_count_nxt;
+  logic                                 refund_staged_r;
+  logic [CLASSES-1:0][HDR_REFUND_W-1:0] hdr_refund_r;
+  logic [CLASSES-1:0][    REFUND_W-1:0] data_refund_r;
+  logic [CLASSES-1:0][    REFUND_W-1:0] data_refund_nxt;
+  logic                                 refund_due_r;  // refund applied this cycle
+  logic                                 refund_hold_r;  // refund applied this cycle or the last
 
   // REFUNDS
-  // A refund never meets a charge, because the arbiter takes no grant while one is applied or in
-  // the cycle after it, when the per-source sums still stand on the old consumed counts.
-  assign refund_any = (i_refund_valid != '0);
+  // The refunds of a class are summed over two stages and applied two cycles after they arrive.
+  // No grant is taken in the cycle they are applied or the next, so a refund never meets a charge
+  // and no charge uses per-source sums prepared from the old consumed counts.
+  if (REFUNDS > REFUND_SLOTS) begin : g_bad_refunds
+    $error("tnb_egr_credit: the refund sum covers at most three refund ports");
+  end
 
-  fc_class_e                 refund_class  [REFUNDS];
-  logic      [FC_DATA_W-1:0] refund_credits[REFUNDS];
+  logic [REFUND_SLOTS-1:0][CLASSES-1:0]               refund_match;
+  logic [REFUND_SLOTS-1:0][CLASSES-1:0][REFUND_W-1:0] refund_quads;  // whole credits
+  logic [REFUND_SLOTS-1:0][CLASSES-1:0]               refund_up;  // partial credit
 
+  // Class of each refund
   always_comb begin
+    refund_match = '0;
+    refund_quads = '0;
+    refund_up    = '0;
     for (int r = 0; r < REFUNDS; r++) begin
-      refund_class[r] = FC_P;
-      for (int s = 0; s < SOURCES; s++) begin
-        if (i_refund_source[r] == SOURCE_W'(s)) begin
-          refund_class[r] = SOURCE_CLASS[s];
+      for (int c = 0; c < CLASSES; c++) begin
+        for (int s = 0; s < SOURCES; s++) begin
+          if ((i_refund_source[r] == SOURCE_W'(s)) && (SOURCE_CLASS[s] == fc_class_e'(c))) begin
+            refund_match[r][c] = i_refund_valid[r];
+          end
         end
+        refund_quads[r][c] = refund_match[r][c] ? REFUND_W'(i_refund_dw[r][LENGTH_W-1:2]) : '0;
+        refund_up[r][c] = refund_match[r][c] && (i_refund_dw[r][1:0] != '0);
       end
-      refund_credits[r] = FC_DATA_W'(i_refund_dw[r][LENGTH_W-1:2]) + FC_DATA_W'(|i_refund_dw[r][1:0]);
     end
   end
 
+  // Stage 1, round-ups on the carry inputs
   always_comb begin
-    hdr_refund  = '0;
-    data_refund = '0;
     for (int c = 0; c < CLASSES; c++) begin
-      for (int r = 0; r < REFUNDS; r++) begin
-        if (i_refund_valid[r] && (refund_class[r] == fc_class_e'(c))) begin
-          hdr_refund[c]  = hdr_refund[c] + 1'b1;
-          data_refund[c] = data_refund[c] + refund_credits[r];
-        end
-      end
+      refund_count_nxt[c] = HDR_REFUND_W'(refund_match[0][c]) + HDR_REFUND_W'(refund_match[1][c]) +
+          HDR_REFUND_W'(refund_match[2][c]);
+      refund_pair_nxt[c] = add_carry(refund_quads[0][c], refund_quads[1][c], refund_up[0][c]);
+      refund_third_nxt[c] = add_carry(refund_quads[2][c], '0, refund_up[2][c]);
+      refund_round_nxt[c] = refund_up[1][c];
+    end
+  end
+
+  // Stage 2
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      data_refund_nxt[c] = add_carry(refund_pair_r[c], refund_third_r[c], refund_round_r[c]);
     end
   end
 
@@ -139,15 +175,17 @@ module tnb_egr_credit
 
   // CLASS COUNTERS
   // A granted TLP is charged from sums prepared last cycle, so the grant only steers muxes here.
-  // A class that is not charged reloads its margin from the live limit. In a refund cycle that
-  // margin still stands on the old count, which only understates it.
+  // A class that is not charged reloads its margin from the live limit. In the cycle a refund is
+  // applied that margin still stands on the old count, which only understates it.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      hdr_cons_nxt[c] = hdr_charge[c] ? hdr_cons_r[c] + 1'b1 : hdr_cons_r[c] - hdr_refund[c];
+      hdr_cons_nxt[c] = hdr_charge[c] ? hdr_cons_r[c] + 1'b1 :
+          hdr_cons_r[c] - FC_HDR_W'(hdr_refund_r[c]);
       hdr_avail_nxt[c] = hdr_charge[c] ? hdr_avail_r[c] - 1'b1 : i_hdr_limit[c] - hdr_cons_r[c];
       hdr_ok_nxt[c] = i_hdr_infinite[c] || (hdr_charge[c] ? hdr_fits(hdr_avail_r[c] - FC_HDR_W'(2))
                                             : hdr_fits(hdr_avail_r[c] - FC_HDR_W'(1)));
-      data_cons_nxt[c] = data_charge[c] ? data_cons_granted[c] : data_cons_r[c] - data_refund[c];
+      data_cons_nxt[c] = data_charge[c] ? data_cons_granted[c] :
+          data_cons_r[c] - FC_DATA_W'(data_refund_r[c]);
       data_avail_nxt[c] = data_charge[c] ? data_avail_granted[c] : i_data_limit[c] - data_cons_r[c];
     end
   end
@@ -178,33 +216,49 @@ module tnb_egr_credit
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      o_ok[s] = hdr_ok_r[SOURCE_CLASS[s]] && data_ok_r[s] && !refund_any && !refund_d_r;
+      o_ok[s] = hdr_ok_r[SOURCE_CLASS[s]] && data_ok_r[s] && !refund_hold_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_cons_r   <= '0;
-      hdr_avail_r  <= '0;
-      hdr_ok_r     <= '0;
-      data_cons_r  <= '0;
-      data_avail_r <= '0;
-      data_left_r  <= '0;
-      data_sum_r   <= '0;
-      data_ok_r    <= '0;
-      has_data_r   <= '0;
-      refund_d_r   <= 1'b0;
+      hdr_cons_r      <= '0;
+      hdr_avail_r     <= '0;
+      hdr_ok_r        <= '0;
+      data_cons_r     <= '0;
+      data_avail_r    <= '0;
+      data_left_r     <= '0;
+      data_sum_r      <= '0;
+      data_ok_r       <= '0;
+      has_data_r      <= '0;
+      refund_pair_r   <= '0;
+      refund_third_r  <= '0;
+      refund_round_r  <= '0;
+      refund_count_r  <= '0;
+      refund_staged_r <= 1'b0;
+      hdr_refund_r    <= '0;
+      data_refund_r   <= '0;
+      refund_due_r    <= 1'b0;
+      refund_hold_r   <= 1'b0;
     end else begin
-      hdr_cons_r   <= hdr_cons_nxt;
-      hdr_avail_r  <= hdr_avail_nxt;
-      hdr_ok_r     <= hdr_ok_nxt;
-      data_cons_r  <= data_cons_nxt;
-      data_avail_r <= data_avail_nxt;
-      data_left_r  <= data_left_nxt;
-      data_sum_r   <= data_sum_nxt;
-      data_ok_r    <= data_ok_nxt;
-      has_data_r   <= has_data_nxt;
-      refund_d_r   <= refund_any;
+      hdr_cons_r      <= hdr_cons_nxt;
+      hdr_avail_r     <= hdr_avail_nxt;
+      hdr_ok_r        <= hdr_ok_nxt;
+      data_cons_r     <= data_cons_nxt;
+      data_avail_r    <= data_avail_nxt;
+      data_left_r     <= data_left_nxt;
+      data_sum_r      <= data_sum_nxt;
+      data_ok_r       <= data_ok_nxt;
+      has_data_r      <= has_data_nxt;
+      refund_pair_r   <= refund_pair_nxt;
+      refund_third_r  <= refund_third_nxt;
+      refund_round_r  <= refund_round_nxt;
+      refund_count_r  <= refund_count_nxt;
+      refund_staged_r <= (i_refund_valid != '0);
+      hdr_refund_r    <= refund_count_r;
+      data_refund_r   <= data_refund_nxt;
+      refund_due_r    <= refund_staged_r;
+      refund_hold_r   <= refund_staged_r || refund_due_r;
     end
   end
 
@@ -223,8 +277,11 @@ module tnb_egr_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (data_charge != '0) |=> (i_grant == '0));
 
   a_no_grant_near_refund :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refund_hold_r |-> (i_grant == '0));
+
+  a_refund_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      refund_any || refund_d_r |-> (i_grant == '0));
+      refund_due_r |-> refund_hold_r ##1 refund_hold_r);
 
   for (genvar r = 0; r < REFUNDS; r++) begin : g_refund_check
     a_refund_known_source :

@@ -29,7 +29,15 @@ module tnb_egr_credit_props
     input logic [SOURCES-1:0][FC_DATA_W-1:0] i_data_left,  // avail less the head
     input logic [SOURCES-1:0][FC_DATA_W-1:0] i_data_sum,  // consumed plus the head
     input logic [SOURCES-1:0] i_has_data,
-    input logic i_refund_hold  // the gate's flag of a refund applied last cycle
+    input logic [CLASSES-1:0][LENGTH_W-1:0] i_refund_pair,  // the gate's refund stages
+    input logic [CLASSES-1:0][LENGTH_W-1:0] i_refund_third,
+    input logic [CLASSES-1:0] i_refund_round,
+    input logic [CLASSES-1:0][1:0] i_refund_count,
+    input logic i_refund_staged,
+    input logic [CLASSES-1:0][1:0] i_hdr_refund,  // applied this cycle
+    input logic [CLASSES-1:0][LENGTH_W-1:0] i_data_refund,
+    input logic i_refund_due,
+    input logic i_refund_hold  // the gate's flag of a refund applied this cycle or the last
 );
 
   localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1) << (FC_HDR_W - 1);
@@ -74,12 +82,19 @@ module tnb_egr_credit_props
 
   // REFUNDED TLPS
   // A TLP dropped before TX took its header returns one header credit and the data credits of its
-  // payload to its class
+  // payload to its class. The return is applied in the second cycle after the refund is reported,
+  // so the consumed counters no longer hold it from the third.
   logic [CLASSES-1:0][FC_HDR_W-1:0] hdr_returned;
   logic [CLASSES-1:0][FC_DATA_W-1:0] data_returned;
+  logic [CLASSES-1:0][FC_HDR_W-1:0] hdr_returned_r;  // reported last cycle
+  logic [CLASSES-1:0][FC_DATA_W-1:0] data_returned_r;
+  logic [CLASSES-1:0][FC_HDR_W-1:0] hdr_applied_r;  // applied this cycle
+  logic [CLASSES-1:0][FC_DATA_W-1:0] data_applied_r;
   logic refunded;
   logic refunded_r;
-  logic [CLASSES-1:0] data_returned_seen_r;  // data refunded since reset
+  logic applied_r;
+  logic applied_d_r;  // applied last cycle
+  logic [CLASSES-1:0] data_applied_seen_r;  // data given back since reset
 
   fc_class_e returned_class[REFUNDS];
   logic [FC_DATA_W-1:0] returned_credits[REFUNDS];
@@ -115,13 +130,25 @@ module tnb_egr_credit_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refunded_r           <= 1'b0;
-      data_returned_seen_r <= '0;
+      refunded_r          <= 1'b0;
+      applied_r           <= 1'b0;
+      applied_d_r         <= 1'b0;
+      hdr_returned_r      <= '0;
+      data_returned_r     <= '0;
+      hdr_applied_r       <= '0;
+      data_applied_r      <= '0;
+      data_applied_seen_r <= '0;
     end else begin
-      refunded_r <= refunded;
+      refunded_r      <= refunded;
+      applied_r       <= refunded_r;
+      applied_d_r     <= applied_r;
+      hdr_returned_r  <= hdr_returned;
+      data_returned_r <= data_returned;
+      hdr_applied_r   <= hdr_returned_r;
+      data_applied_r  <= data_returned_r;
       for (int c = 0; c < CLASSES; c++) begin
-        if (data_returned[c] != '0) begin
-          data_returned_seen_r[c] <= 1'b1;
+        if (data_applied_r[c] != '0) begin
+          data_applied_seen_r[c] <= 1'b1;
         end
       end
     end
@@ -154,8 +181,8 @@ module tnb_egr_credit_props
           hdr_used_r[c]  <= hdr_used_r[c] + 1'b1;
           data_used_r[c] <= data_used_r[c] + granted_credits;
         end else begin
-          hdr_used_r[c]  <= hdr_used_r[c] - hdr_returned[c];
-          data_used_r[c] <= data_used_r[c] - data_returned[c];
+          hdr_used_r[c]  <= hdr_used_r[c] - hdr_applied_r[c];
+          data_used_r[c] <= data_used_r[c] - data_applied_r[c];
         end
       end
     end
@@ -206,7 +233,7 @@ module tnb_egr_credit_props
   logic ok_sound;
   logic refund_quiet;
 
-  assign refund_quiet = !(refunded || refunded_r) || (i_ok == '0);
+  assign refund_quiet = !(applied_r || applied_d_r) || (i_ok == '0);
 
   // TX drops no granted TLP in the cycle of a grant, so no refund follows a grant directly, and it
   // names only real sources
@@ -247,8 +274,9 @@ module tnb_egr_credit_props
 
   // GATE STATE
   // The registered margins stand on a limit seen earlier, which is never ahead of the live one, and
-  // the per-source sums hold the head of the source unless data was charged last cycle. These
-  // carry the induction only.
+  // the per-source sums hold the head of the source unless data was charged or a refund applied
+  // last cycle. The refund stages hold the refunds of the last two cycles. These carry the
+  // induction only.
   logic                              gate_state_legal;
   logic [CLASSES-1:0][FC_DATA_W-1:0] data_avail_r;
 
@@ -270,13 +298,25 @@ module tnb_egr_credit_props
         gate_state_legal = 1'b0;
       end
     end
+    for (int c = 0; c < CLASSES; c++) begin
+      if ((FC_HDR_W'(i_refund_count[c]) != hdr_returned_r[c]) ||
+          (FC_DATA_W'(i_refund_pair[c]) + FC_DATA_W'(i_refund_third[c]) +
+           FC_DATA_W'(i_refund_round[c]) != data_returned_r[c]) ||
+          (FC_HDR_W'(i_hdr_refund[c]) != hdr_applied_r[c]) ||
+          (FC_DATA_W'(i_data_refund[c]) != data_applied_r[c])) begin
+        gate_state_legal = 1'b0;
+      end
+    end
+    if ((i_refund_staged != refunded_r) || (i_refund_due != applied_r)) begin
+      gate_state_legal = 1'b0;
+    end
     for (int s = 0; s < SOURCES; s++) begin
       if (out_of_reset_r && (i_has_data[s] != (head_dw_r[s] != '0))) begin
         gate_state_legal = 1'b0;
       end
       if (out_of_reset_r && !data_granted_r && i_has_data[s] &&
           !i_data_infinite[SOURCE_CLASS[s]] &&
-          ((!refunded_r && (i_data_sum[s] != data_used_r[SOURCE_CLASS[s]] +
+          ((!applied_d_r && (i_data_sum[s] != data_used_r[SOURCE_CLASS[s]] +
             FC_DATA_W'((32'(head_dw_r[s]) + 32'd3) / 32'd4))) ||
            (i_data_left[s] != data_avail_r[SOURCE_CLASS[s]] -
             FC_DATA_W'((32'(head_dw_r[s]) + 32'd3) / 32'd4)))) begin
@@ -313,14 +353,14 @@ module tnb_egr_credit_props
       p_consumed_match : assert (consumed_match);
       p_ok_sound : assert (ok_sound);
       p_refund_quiet : assert (refund_quiet);
-      p_refund_hold : assert (i_refund_hold == refunded_r);
+      p_refund_hold : assert (i_refund_hold == (applied_r || applied_d_r));
       p_gate_state_legal : assert (gate_state_legal);
       p_hdr_fits : assert (hdr_fits);
       p_data_fits : assert (data_fits);
       c_data_grant :
       cover (granted && (granted_dw > LENGTH_W'(4)) && !i_data_infinite[granted_class]);
       c_grant_after_refund :
-      cover (granted && (granted_dw != '0) && data_returned_seen_r[granted_class] &&
+      cover (granted && (granted_dw != '0) && data_applied_seen_r[granted_class] &&
              !i_data_infinite[granted_class]);
     end
   end
@@ -399,5 +439,13 @@ bind tnb_egr_credit tnb_egr_credit_props #(
     .i_data_left      (data_left_r),
     .i_data_sum       (data_sum_r),
     .i_has_data       (has_data_r),
-    .i_refund_hold    (refund_d_r)
+    .i_refund_pair    (refund_pair_r),
+    .i_refund_third   (refund_third_r),
+    .i_refund_round   (refund_round_r),
+    .i_refund_count   (refund_count_r),
+    .i_refund_staged  (refund_staged_r),
+    .i_hdr_refund     (hdr_refund_r),
+    .i_data_refund    (data_refund_r),
+    .i_refund_due     (refund_due_r),
+    .i_refund_hold    (refund_hold_r)
 );
