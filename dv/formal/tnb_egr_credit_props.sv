@@ -235,20 +235,10 @@ module tnb_egr_credit_props
 
   assign refund_quiet = !(applied_r || applied_d_r) || (i_ok == '0);
 
-  // TX drops no granted TLP in the cycle of a grant, so no refund follows a grant directly, and it
-  // names only real sources
-  logic granted_r;
+  // A refund names only real sources. It may come in any cycle, the one after a grant included.
   logic refund_legal;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      granted_r <= 1'b0;
-    end else begin
-      granted_r <= granted;
-    end
-  end
-
-  assign refund_legal = !(refunded && granted_r) && sources_known;
+  assign refund_legal = sources_known;
 
   always_comb begin
     ok_sound = 1'b1;
