@@ -962,7 +962,7 @@ Every proof starts in reset. The input constraints are the interface rules of th
 
 The egress, receive and tag tracker properties are phrased at the ports of the submodule that owns them, and the receive proofs run on the whole ``tnb_rx`` with the properties bound into it and into ``tnb_rx_beats``. Their input rules are:
 
-- ``tnb_egr_credit``: one grant at a time, only to a source shown ok, with its head advanced, and none in the cycle after a grant with payload. The far side never advertises more than half the counter range beyond the consumed count, a limit never falls back, and the infinite flags keep their value out of reset. A source's head is the one it named a cycle earlier (``need_dw`` if kept, ``need_dw_granted`` if advanced). A refund names one of the six sources and never comes in the cycle after a grant.
+- ``tnb_egr_credit``: one grant at a time, only to a source shown ok, with its head advanced, and none in the cycle after a grant with payload. The far side never advertises more than half the counter range beyond the consumed count, a limit never falls back, and the infinite flags keep their value out of reset. A source's head is the one it named a cycle earlier (``need_dw`` if kept, ``need_dw_granted`` if advanced). A refund names one of the six sources.
 - ``tnb_egr_tx``: one grant at a time, only while ``o_decide`` is high and never in a cycle of a cut or a discard. A staged TLP has the beats its Length asks for (1 to 64 DWs from a FIFO, at most 2 DWs inline). The port is cut (``i_link_cut``) only by a link reset or a link failure, and a failure by the side's own stall discards the chosen TLP (``i_link_failed``) without a cut, once until a header is taken or the link resets. Each payload FIFO is valid while a granted TLP owes it beats. The proof also assumes that the TLPs queued at once differ in DW2 bits 3:0, so that a header on the port names one of them.
 - ``tnb_rx``: a link reset comes with a function reset. The Initiate FLR pulse comes outside a function reset and while no kept configuration request waits for its replay, and its function reset begins in the next cycle. Every other input, the RX stream included, is free. The stamp proof of ``tnb_rx`` needs none of these rules. The grant check adds that an event (``fail``, with ``fail_stall`` only on a stall) comes inside a function reset, that the controller model sends a non-posted TLP only on a grant it holds unused, and that ord and cfg return only NP and local entries that rx has handed them.
 - ``tnb_npt_tags``: the egress issues a piece only while a tag is ready, a first piece only outside a read being issued and a later piece only inside one, and starts the timer only of a held tag not yet timed. An event names a failed side. The buffer reports parts in the order they were accepted, the emission releases held tags only, takes a descriptor only once it was given and while its read is queued, and chooses a first completion only for an answer it took and not recalled, while the read is still queued. rx never aborts a part in the cycle of a header or a beat.
@@ -1029,7 +1029,7 @@ In simulation the credit rules are checked from the third cycle without a grant 
      - prove, ``abc pdr``
      - passed
      - 2 s
-   * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants and the refunds; the unit's own consumed counters equal them; a source shown ok has credit for its head; no source is shown ok in the cycle of a refund or the next
+   * - every grant fits the live limit of its class, ``(limit - (consumed + needed)) mod 2^n <= 2^(n-1)`` for headers (12 bits) and data (16 bits) unless the class is infinite, against consumed counters kept from the grants and the refunds; the unit's own consumed counters equal them; a source shown ok has credit for its head; no source is shown ok in the cycle a refund is applied to the counters or the next
      - ``tnb_egr_credit``, the six sources of the egress
      - prove, k-induction depth 4
      - passed
@@ -1095,7 +1095,7 @@ What is not proved:
 - The task ``repeated_failure`` lets events of one side come in consecutive cycles (for example a link down and then a hot reset of the same side, which ``tnb_cont`` can report). It found that the TX unit marked its discard flag again in the cycle it discarded the chosen TLP, so the next TLP chosen once grants resumed was discarded without being sent. The unit now marks only a chosen TLP that no earlier event discarded, and the task passes to the same depth.
 - The credit proof takes the head sizes from the sources' ``need_dw`` outputs, for every Length up to 1023 DWs. That these sizes match the granted headers (the Length, or zero without data) is checked only in simulation, by ``tnb_egr_need_props.sv`` bound into ``tnb_egr``, which has no formal form.
 - That every TLP granted to ``tnb_egr_tx`` has its header taken by the port or is refunded once, with the payload DWs of its header, is checked in simulation only (``a_tx_ledger_settled``), because with it the bounded TX proof did not reach depth 13 within its time limit. The credit proof takes the refunds as inputs.
-- The credit induction reads the gate's registered margins, per-source sums and refund flag as invariants, so a rename of those signals must be followed in ``tnb_egr_credit_props.sv``.
+- The credit induction reads the gate's registered margins, per-source sums, refund stages and refund flag as invariants, so a rename of those signals must be followed in ``tnb_egr_credit_props.sv``.
 - The TX properties check the order of headers by signature and the payload by its low bits. The tag written into a read header, tkeep and the header bits outside the signature are not checked by this proof.
 - Only the TX unit is proved. The sources, their drops of staged TLPs on an event, and the stall timer of ``tnb_egr`` are not, so "dropped only in a cut" is shown for a TLP once the arbiter has chosen it.
 - The receive outcome property is bounded at depth 18, which holds a full pipeline of five configuration requests through the reset of an Initiate FLR and their replay, but only a short run of traffic ahead of the 16-cycle drain window. With the kept requests ``abc pdr`` did not converge within seven minutes. k-induction at depth 12 (Bitwuzla) passes its base case and fails in the induction step on ``p_outcome_owned``. The invariants that would tie the harness's counts of pending TLPs to the valid flags of stages S0 to S4, the kinds of the TLPs they hold and the kept-request slots were not written, and the failing state was not traced further.
