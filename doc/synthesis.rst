@@ -248,7 +248,39 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-No unit has finished layout under the current SDC. The units of commit 86bc774 (``tnb_rx``, ``tnb_xlat``, ``tnb_egr``, ``tnb_cfg`` and ``tnb_msg``) keep the synthesis, floorplan and placement of their clock tree synthesis runs, which had the provisional latency of 150 to 230 ps, and are laid out again from clock tree synthesis on with the range of 73.3 to 324.5 ps. ``tnb_cont`` is laid out whole on its new RTL, and ``tnb_ord`` and ``tnb_npt`` at their reduced sizes. Of these runs, the first attempt at ``tnb_cont`` (``make pnr-unit-tnb_cont`` on commit 50aacaf) failed in the global routing stage, where detailed placement could not place the 531 hold buffers that repair had added after global routing (``DPL-0036``, with 9 more from clock tree synthesis, against 1,208 cells of logic at the 40 % utilization of the configuration). ``tnb_xlat`` was in detailed routing with the final range when the runs were stopped, and ``tnb_rx``, ``tnb_egr``, ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` had not reached layout with it, so none of them has a figure. The hold repair of the clock tree synthesis stage with the final range gave the figures below, from the stage's log.
+Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_cont`` RTL is that of this release, by ``make pnr-unit-tnb_cont`` and read back with ``make pnr-report``. It is placed at 20 % utilization (``syn/config.mk``), and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) in every unit. This was the second attempt at the unit under this SDC, and it misses hold at the fast corner by 4.1 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - buffers
+     - area (µm²)
+     - utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - reset path
+     - routed
+     - router violations
+   * - ``tnb_cont``
+     - 7,291
+     - 4,364
+     - 811.1
+     - 34.6 %
+     - 10.0
+     - 31.7
+     - 434.5
+     - -4.1 (5 endpoints)
+     - timed
+     - yes
+     - 0
+
+The five failing endpoints are the outputs ``o_hdr[49]``, ``o_hdr[63]``, ``o_hdr[50]``, ``o_hdr[54]`` and ``o_hdr[55]`` (-4.1 to -0.2 ps), which come straight from flops and which ``port_clk`` captures at its maximum latency of 324.5 ps, the latest sink of ``tnb_cfg`` at WC, while the unit's own clock reaches its flops at about 64 to 74 ps at BC. The worst setup path at WC runs from ``i_b_init_flr`` to ``o_event_early``, an output decoded from the registered inputs for the egress, with 10.0 ps. Detailed routing took 19 minutes and 3.1 GB. The first attempt, on commit 50aacaf at 40 % utilization and without the margin, failed in global routing, where detailed placement could not place the 531 hold buffers that repair added after global routing (``DPL-0036``). A run of the older ``tnb_cont`` RTL (1,215 cells after synthesis) at 20 % utilization without the margin routed with no violation and missed hold at BC by 15.9 ps on 103 endpoints.
+
+The hold repair of the clock tree synthesis stage with the final range gave the figures below for two units of commit 86bc774, from the stage's log.
 
 .. list-table::
    :header-rows: 1
