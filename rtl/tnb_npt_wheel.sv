@@ -167,7 +167,7 @@ module tnb_npt_wheel
         if (load[w]) begin
           span_r[w] <= (EIGHTHS_W'(target_last_r) + 1'b1) << 3;
         end
-        quar_until_r[w] <= eighths_nxt + span_r[w] + EIGHTHS_W'(tick_next);
+        quar_until_r[w] <= eighths_r + span_r[w] + EIGHTHS_W'(tick || tick_next);
       end
     end
   end
@@ -179,6 +179,10 @@ module tnb_npt_wheel
   // ASSERTIONS
 `ifndef SYNTHESIS
   localparam int ADVANCE_GAP = 70;  // the shortest tick is 71 cycles
+
+  // The quarantine end adds both as one carry
+  a_ticks_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tick && tick_next));
 
   logic [9:0] us_cycle_r;  // cycles since the last microsecond boundary
 
