@@ -248,7 +248,7 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_cont`` RTL is that of this release, by ``make pnr-unit-tnb_cont`` and read back with ``make pnr-report``. It is placed at 20 % utilization (``syn/config.mk``), and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) in every unit. This was the second attempt at the unit under this SDC, and it misses hold at the fast corner by 4.1 ps.
+Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_cont`` RTL is that of this release, by ``make pnr-unit-tnb_cont`` and read back with ``make pnr-report``. It is placed at 20 % utilization (``syn/config.mk``), and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) in every unit. This was the second attempt at the unit under this SDC, and it misses hold at the fast corner by 4.1 ps. ``tnb_xlat``, whose RTL has not changed since, was laid out on commit 4550828, before the margin was added, and misses hold at the fast corner by 26.2 ps.
 
 .. list-table::
    :header-rows: 1
@@ -277,8 +277,20 @@ Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_
      - timed
      - yes
      - 0
+   * - ``tnb_xlat``
+     - 11,453
+     - 1,478
+     - 2,778.6
+     - 40.4 %
+     - 217.6
+     - 13.2
+     - 660.8
+     - -26.2 (110 endpoints)
+     - timed
+     - yes
+     - 0
 
-The five failing endpoints are the outputs ``o_hdr[49]``, ``o_hdr[63]``, ``o_hdr[50]``, ``o_hdr[54]`` and ``o_hdr[55]`` (-4.1 to -0.2 ps), which come straight from flops and which ``port_clk`` captures at its maximum latency of 324.5 ps, the latest sink of ``tnb_cfg`` at WC, while the unit's own clock reaches its flops at about 64 to 74 ps at BC. The worst setup path at WC runs from ``i_b_init_flr`` to ``o_event_early``, an output decoded from the registered inputs for the egress, with 10.0 ps. Detailed routing took 19 minutes and 3.1 GB. The first attempt, on commit 50aacaf at 40 % utilization and without the margin, failed in global routing, where detailed placement could not place the 531 hold buffers that repair added after global routing (``DPL-0036``). A run of the older ``tnb_cont`` RTL (1,215 cells after synthesis) at 20 % utilization without the margin routed with no violation and missed hold at BC by 15.9 ps on 103 endpoints.
+The five failing endpoints are the outputs ``o_hdr[49]``, ``o_hdr[63]``, ``o_hdr[50]``, ``o_hdr[54]`` and ``o_hdr[55]`` (-4.1 to -0.2 ps), which come straight from flops and which ``port_clk`` captures at its maximum latency of 324.5 ps, the latest sink of ``tnb_cfg`` at WC, while the unit's own clock reaches its flops at about 64 to 74 ps at BC. The worst setup path at WC runs from ``i_b_init_flr`` to ``o_event_early``, an output decoded from the registered inputs for the egress, with 10.0 ps. Detailed routing took 19 minutes and 3.1 GB. The 110 failing endpoints of ``tnb_xlat`` are outputs too, led by ``o_table_hit[0]`` (-26.2 ps) and the segment base bits ``o_seg_base`` read from its macros (-22.6 ps and less), all captured by ``port_clk`` at 324.5 ps. Its detailed routing took 91 minutes and 4.4 GB. The first attempt, on commit 50aacaf at 40 % utilization and without the margin, failed in global routing, where detailed placement could not place the 531 hold buffers that repair added after global routing (``DPL-0036``). A run of the older ``tnb_cont`` RTL (1,215 cells after synthesis) at 20 % utilization without the margin routed with no violation and missed hold at BC by 15.9 ps on 103 endpoints.
 
 The hold repair of the clock tree synthesis stage with the final range gave the figures below for two units of commit 86bc774, from the stage's log.
 
