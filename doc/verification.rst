@@ -1146,7 +1146,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 3d8f7c1, 182 passed, none failed, three skipped, one known failure), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 308ea18, 208 passed, none failed, three skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -1156,23 +1156,28 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,282 of 3,292)
-     - 99.4 % (1,254 of 1,262)
+     - 99.6 % (3,454 of 3,468)
+     - 99.3 % (1,296 of 1,305)
+   * - ``tnb_npt_emit_heads.sv``
+     - 96.2 % (100 of 104)
+     - 97.4 % (37 of 38)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)
    * - ``tnb_cfg_regs.sv``
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
-   * - ``tnb_cont.sv``
-     - 98.8 % (171 of 173)
-     - 98.0 % (49 of 50)
    * - ``tnb_npt_tags.sv``
-     - 98.8 % (245 of 248)
-     - 96.6 % (114 of 118)
+     - 98.9 % (262 of 265)
+     - 96.7 % (118 of 122)
+   * - ``tnb_cont.sv``
+     - 99.1 % (217 of 219)
+     - 98.4 % (60 of 61)
    * - ``tnb_npt_emit.sv``
      - 99.3 % (142 of 143)
      - 98.3 % (58 of 59)
+
+The lines of ``tnb_npt_emit_heads.sv`` that no test reaches include the drop release of a stranded read (``strand_drop``), which needs a requester side to fail after the answer of a split read has released its head tag and before its later pieces are read out.
 
 Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 

@@ -50,7 +50,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
-| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,282 of 3,292) and 99.4 % of branches (1,254 of 1,262) over `rtl/`, all 42 cover points hit (commit 3d8f7c1) | `make test coverage` (doc/verification.rst, Coverage) |
+| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.6 % of lines (3,454 of 3,468) and 99.3 % of branches (1,296 of 1,305) over `rtl/`, all 42 cover points hit (commit 308ea18) | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement (commit 86f9994, see doc/synthesis.rst) | 662,088 cells with 42 macros, 138,354 µm², worst setup slack +175.8 ps, no failing endpoint, with the port delays of the previous SDC on the ideal clock edge | `make synth` |
 | layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC, whose port delays refer to the virtual clock `port_clk` with a latency of 73.3 to 324.5 ps (doc/synthesis.rst, Constraints), `tnb_cont` and `tnb_xlat` are routed with no router violation and positive setup slack at both corners and hold met at the slow corner, but miss hold at the fast corner by 4.1 ps on 5 outputs and by 26.2 ps on 110 outputs. Under the previous SDC, on the RTL of commit 4afeb6f, `tnb_rx` and `tnb_cont` met all of them (see Known issues) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | on the RTL of commit 4afeb6f, the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
@@ -116,5 +116,5 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
 - The scoreboard leaves Transactions Pending (Device Status bit 21) open in configuration reads, because the model decodes a read before it knows when the pieces leave TX. Only `test_config.test_transactions_pending_while_a_piece_is_outstanding` checks the bit.
 - `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
-- `.ci/run` takes about 26 minutes here (1,540 s for the six checks on commit 3d8f7c1, 182 passed, none failed, three skipped, on a machine that was also running a layout), inside the half hour that CI aims at with coverage and formal, but the test stage alone is past ten minutes. In that run `make formal` took 5 minutes 17 seconds and `make mutants` 5 minutes 12 seconds.
+- `.ci/run` takes about 31 minutes here (1,851 s for the six checks on commit 308ea18, 208 passed, none failed, three skipped, on a machine that was also running two layouts and a synthesis), just past the half hour that CI aims at with coverage and formal, and the test stage alone is past ten minutes. The credit gate proof took 277 s of that run.
 - `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, and in `test_stamp_wait_70_writes_mid_timeouts` a real completion held in the descriptor pick behind synthesized answers reached `tnb_ord` 6 numbers behind the write numbering. No test reached a lag of 64, where the hold described in the formal line above would begin, because one-piece reads time out at most 18 to a wheel step (doc/verification.rst, Completion behind a burst of timeouts).
