@@ -905,6 +905,22 @@ Requester FLR after an answer (``test_cont_answer_flr.py``)
 
 The test is alone in its module, because an RTL assertion that fails stops the simulation. Host B sends three 64-byte reads through its windows, and their answers leave TX B with ``tready`` low in half the cycles at random. ``i_b_flr`` rises 1 to 9 cycles after TX B takes the last beat of the first or second answer, three rounds per delay, and each round ends with re-enumeration and re-arm. Every assertion of the design must hold, every read must be answered with its data or not at all, and the scoreboard judges each completion against the model.
 
+Requester event in the middle of an answer (``test_cont_requester_mid_answer.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Side A's Max_Read_Request_Size is 128 and side B's is 256, and the far host answers every piece 4 to 12 cycles after its header. Host X reads 4 KB or 2 KB through window 0, so the read is sent in 16 or 32 pieces, and TX X takes one beat in four while the answer leaves. The event of side X comes once TX X has taken the header of the answer's first completion, or a quarter, half or three quarters of its beats. ``i_x_flr`` falls, or the link comes up again, 80 cycles after the event. Every round then has side X enumerated again and both hosts arm. Both sides take the part of X.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_requester_flr_mid_answer``
+     - the answer is cut, with every completion whose header was taken before the event finished. ``CONT_STATUS`` read from the live side shows the flush finished within 1,000 cycles of the event, ``CONT_CAUSE`` holds the FLR of X and the bridge re-arms. 64 reads of 512 bytes from host X, with every piece held by the far host, must then put exactly 128 pieces on 128 tags, and every read must get its data once the pieces are released
+   * - ``test_requester_link_down_mid_answer``
+     - the same with the link of side X going down, which cuts the completion on the port
+
 Design review findings
 ----------------------
 
