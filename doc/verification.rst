@@ -1193,7 +1193,7 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - 99.3 % (142 of 143)
      - 98.3 % (58 of 59)
 
-The lines of ``tnb_npt_emit_heads.sv`` that no test reaches include the drop release of a stranded read (``strand_drop``), which needs a requester side to fail after the answer of a split read has released its head tag and before its later pieces are read out.
+The drop release of a stranded read (``strand_drop`` in ``tnb_npt_emit_heads.sv``) was not reached in that run. ``test_cont_requester_mid_answer``, added after it, reaches it 28 times.
 
 Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 
