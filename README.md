@@ -115,6 +115,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - `tnb_cont` orders an arm write, a record clear and a `CONT_DROPPED` write with an event by a fixed lag of five cycles from the RX handshake of the write's last beat to its pulse at `tnb_cont` (`CONT_WRITE_LAG`). The lag is asserted at the top in every simulation (`a_a_cont_write_lag`, `a_b_cont_write_lag`), and a stage added on that path must change the value.
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
 - The scoreboard leaves Transactions Pending (Device Status bit 21) open in configuration reads, because the model decodes a read before it knows when the pieces leave TX. Only `test_config.test_transactions_pending_while_a_piece_is_outstanding` checks the bit.
-- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
+- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. Nor has it timed the current RTL, where the early event of `tnb_cont` (`o_event_early`, decoded from its registered inputs and the Initiate FLR and stall pulses) reaches the grant block of both egress arbiters in the same cycle. That is the worst setup path of the `tnb_cont` layout (+10.0 ps at WC, between unit ports), and its length across three units at the top is not known. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 31 minutes here (1,851 s for the six checks on commit 308ea18, 208 passed, none failed, three skipped, on a machine that was also running two layouts and a synthesis), just past the half hour that CI aims at with coverage and formal, and the test stage alone is past ten minutes. The credit gate proof took 277 s of that run.
 - `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, and in `test_stamp_wait_70_writes_mid_timeouts` a real completion held in the descriptor pick behind synthesized answers reached `tnb_ord` 6 numbers behind the write numbering. No test reached a lag of 64, where the hold described in the formal line above would begin, because one-piece reads time out at most 18 to a wheel step (doc/verification.rst, Completion behind a burst of timeouts).
