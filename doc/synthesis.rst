@@ -292,7 +292,7 @@ Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_
 
 The five failing endpoints are the outputs ``o_hdr[49]``, ``o_hdr[63]``, ``o_hdr[50]``, ``o_hdr[54]`` and ``o_hdr[55]`` (-4.1 to -0.2 ps), which come straight from flops and which ``port_clk`` captures at its maximum latency of 324.5 ps, the latest sink of ``tnb_cfg`` at WC, while the unit's own clock reaches its flops at about 64 to 74 ps at BC. The worst setup path at WC runs from ``i_b_init_flr`` to ``o_event_early``, an output decoded from the registered inputs for the egress, with 10.0 ps. Detailed routing took 19 minutes and 3.1 GB. The 110 failing endpoints of ``tnb_xlat`` are outputs too, led by ``o_table_hit[0]`` (-26.2 ps) and the segment base bits ``o_seg_base`` read from its macros (-22.6 ps and less), all captured by ``port_clk`` at 324.5 ps. Its detailed routing took 91 minutes and 4.4 GB. The first attempt, on commit 50aacaf at 40 % utilization and without the margin, failed in global routing, where detailed placement could not place the 531 hold buffers that repair added after global routing (``DPL-0036``). A run of the older ``tnb_cont`` RTL (1,215 cells after synthesis) at 20 % utilization without the margin routed with no violation and missed hold at BC by 15.9 ps on 103 endpoints.
 
-``tnb_egr`` (27,995 cells after synthesis) was laid out on commit 59b1ff9, its first run under this SDC, and failed in clock tree synthesis. Hold repair found 4,694 failing endpoints, the worst at -223.3 ps on ``o_marker_data``, which ``tnb_egr_post`` drives straight from the input ``i_pld_data``, so the whole port latency range has to be padded at the unit's boundary. Repair grew the unit by 43.9 % to 55,696 cells, left -7.3 ps within its 20 ps margin after 1,336 s, and detailed placement then could not place one of its buffers (``DPL-0036``). At the top level that path runs from the payload FIFO of ``tnb_ord`` through the egress to ``tnb_msg`` between flops. ``tnb_rx`` was started on commit 2ba69fa and had not finished when this was written, and ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` were not laid out on the current RTL.
+``tnb_egr`` (27,995 cells after synthesis) was laid out on commit 59b1ff9, its first run under this SDC, and failed in clock tree synthesis. Hold repair found 4,694 failing endpoints, the worst at -223.3 ps on ``o_marker_data``, which ``tnb_egr_post`` drives straight from the input ``i_pld_data``, so the whole port latency range has to be padded at the unit's boundary. Repair grew the unit by 43.9 % to 55,696 cells, left -7.3 ps within its 20 ps margin after 1,336 s, and detailed placement then could not place one of its buffers (``DPL-0036``). At the top level that path runs from the payload FIFO of ``tnb_ord`` through the egress to ``tnb_msg`` between flops. ``tnb_rx`` (13,410 cells after synthesis) was laid out on commit 2ba69fa, its first run under this SDC, and failed in global routing with congestion (``GRT-0116``). Hold repair after global routing had grown it by 52.8 % and still left -86.1 ps on ``o_cpl_beat_data[60]``, an output of the completion data path toward the tag tracker. ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` were not laid out on the current RTL.
 
 The hold repair of the clock tree synthesis stage with the final range gave the figures below for two units of commit 86bc774, from the stage's log.
 
