@@ -99,7 +99,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes of `PNR_PARAMS_tnb_ord` and `PNR_PARAMS_tnb_npt` in `syn/synth.mk` (eight tags for `tnb_npt`). Their layouts have not finished, and their clock tree insertion delays are not part of the latency range of `port_clk`.
 - Layout under the current SDC misses hold at the fast corner. `tnb_cont` (second attempt, at 20 % utilization and with a hold repair margin of 20 ps) misses by 4.1 ps on five outputs, and `tnb_xlat` (without the margin) by 26.2 ps on 110 outputs, all captured by `port_clk` at its maximum latency of 324.5 ps. Both are routed with no router violation, and every other slack is positive. `tnb_egr` failed in clock tree synthesis on its first run under this SDC, where hold repair of the feed-through from `i_pld_data` to `o_marker_data` (-223 ps before repair) grew the unit by 43.9 % and detailed placement could not place the last buffer. `tnb_rx` failed in global routing with congestion on its first run under this SDC, after hold repair had grown it by 52.8 % and left -86.1 ps. `tnb_cfg`, `tnb_msg`, `tnb_ord` and `tnb_npt` have no layout on the current RTL (doc/synthesis.rst, Layout results). The latency range of `port_clk` was read from clock tree synthesis runs of six units on commit 86bc774.
 - The latency range of `port_clk` spans both corners, from 73.3 ps (the earliest sink of `tnb_cont` at BC) to 324.5 ps (the latest of `tnb_cfg` at WC), because OpenSTA takes no corner for a clock latency and the flow reads one SDC for both corners. A port path whose flop in the bridge has a short clock tree still needs up to 251 ps of hold padding. In the clock tree synthesis stage of `make pnr-unit-tnb_rx` with this range, hold repair grew the unit's area by 64 %, and in that of `tnb_xlat` it left -73 ps on `o_table_hit[1]`, which the repair after global routing met. The flow's limit of 20 % added buffers stays raised to 100 %, because `tnb_cont` needs more: its outputs come straight from flops on a clock tree of 73 to 81 ps at BC, and with a provisional range of 150 to 230 ps it stopped at the limit with 337 buffers and -91.6 ps of hold. The platform's hold cells are no longer allowed, and whether `tnb_egr` meets hold without them is not known yet (doc/synthesis.rst, Layout).
-- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
+- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. A `make synth` started on commit f3b152f was still in the flow's ABC mapping after 100 minutes, on a machine that was also running layouts and `.ci/run`, and was stopped. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE` on the build of `FREE_CLOCK=1`, whose wrapper clocks the bridge alone through the idle waits (doc/verification.rst, Long completion timeouts). It has no recorded result: the run started outside CI on commit 86bc774 at 03:23 was stopped unfinished after 2 hours 36 minutes, and at the 0.52 ms per cycle measured at 5,000 us its 32.3 million cycles take about 4.7 hours. The longest window that has finished at the top level is 5,000 us (`test_timeout_window_5000_us_both_modes`, passed, 3,234,755 cycles in 28 minutes). The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Tags in quarantine do not count as using a value. At the top level `test_read_timeout.test_third_value_after_both_quarantined` writes a third value with only quarantined tags left, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value with pieces outstanding on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
