@@ -475,10 +475,9 @@ module tnb_egr_tx
   // A dropped write or a marker also waits until every chosen write has started, because it
   // retires and writes are retired in order. The payload of a write can be in the slice while
   // its header still waits there.
-  assign o_posted_free = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
-      !(act_valid_r && !act_inline_r && !act_fcpl_r) && !out_posted_header && !skid_posted_header;
   assign o_posted_started = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
       !out_posted_header && !skid_posted_header;
+  assign o_posted_free = o_posted_started && !(act_valid_r && !act_inline_r && !act_fcpl_r);
   assign o_forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
       !(act_valid_r && !act_inline_r && act_fcpl_r);
 
