@@ -5,31 +5,32 @@ set clk_period 1739
 create_clock -name $clk_name -period $clk_period [get_ports i_clk]
 
 # PORT DELAYS
-# Both controllers launch and capture the ports in flops on the same clock tree as the
-# bridge, so every port delay refers to the virtual clock port_clk. Its source latency is
-# the range of the bridge's own clock tree insertion delays over every unit. OpenSTA takes
-# no corner for a latency and the flow reads one SDC for both corners, so the range spans
-# both corners. Figures from make pnr-latency after the cts stage of each unit, on the
-# RTL of commit 86bc774.
-set port_clk_name port_clk
-set port_latency_min 73.3 ;# tnb_cont, cts, BC, earliest sink
-set port_latency_max 324.5 ;# tnb_cfg, cts, WC, latest sink
-
-create_clock -name $port_clk_name -period $clk_period
-set_clock_latency -source -min $port_latency_min [get_clocks $port_clk_name]
-set_clock_latency -source -max $port_latency_max [get_clocks $port_clk_name]
+# Both controllers and every other unit clock their port flops from the same balanced tree as
+# the unit being timed. Every port delay therefore refers to the clock arrival at one flop of
+# the unit, the first by name, which the flow propagates at each corner once the tree is
+# built. A port flop outside the unit is taken to be clocked up to port_skew earlier or later
+# than that flop, the largest spread between the earliest and the latest flop of one unit at
+# one corner that make pnr-latency measured (59.6 ps, tnb_cfg at WC).
+set port_skew 60
+set reference_names {}
+foreach clock_pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [$clock_pin instance] ref_name]]} {
+    lappend reference_names [get_full_name $clock_pin]
+  }
+}
+set reference_pin [get_pins [lindex [lsort $reference_names] 0]]
 
 # The controller's clock-to-output or setup time and the wiring take 20 % of the period
-# beyond the latency, and the rest belongs to the bridge.
-set io_max [expr {round(0.2 * $clk_period)}]
-set io_min 0
+# beyond the skew, and the rest belongs to the bridge.
+set io_max [expr {round(0.2 * $clk_period) + $port_skew}]
+set io_min [expr {-$port_skew}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock $port_clk_name -max $io_max $data_inputs
-set_input_delay -clock $port_clk_name -min $io_min $data_inputs
-set_output_delay -clock $port_clk_name -max $io_max [all_outputs]
-set_output_delay -clock $port_clk_name -min $io_min [all_outputs]
+set_input_delay -clock $clk_name -reference_pin $reference_pin -max $io_max $data_inputs
+set_input_delay -clock $clk_name -reference_pin $reference_pin -min $io_min $data_inputs
+set_output_delay -clock $clk_name -reference_pin $reference_pin -max $io_max [all_outputs]
+set_output_delay -clock $clk_name -reference_pin $reference_pin -min $io_min [all_outputs]
 
 # RESET
 # The synchronous reset reaches every control flop, the RAM write enables and the port

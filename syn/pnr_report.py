@@ -14,8 +14,8 @@ SLACK_LINE = re.compile(r"slack (WC|BC) (setup|hold) (-?\d+\.\d) failing (\d+)")
 RESET_LINE = re.compile(r"reset timed (yes|no)(?: (-?\d+\.\d))?")
 ROUTED_LINE = re.compile(r"routed (yes|no)")
 CLOCK_LINE = re.compile(r"clock (\d+\.\d)")
-LATENCY_LINE = re.compile(r"port latency (\d+\.\d) (\d+\.\d)")
-SDC_LATENCY = re.compile(r"set port_latency_(min|max) (\d+(?:\.\d+)?)")
+SKEW_LINE = re.compile(r"port skew (\d+\.\d) reference (\S+)")
+SDC_SKEW = re.compile(r"^set port_skew (\d+(?:\.\d+)?)$", re.MULTILINE)
 SDC_FILE = Path(__file__).resolve().parent / "constraint.sdc"
 DRC_LOG_LINE = re.compile(r"Number of violations = (\d+)\.")
 
@@ -64,11 +64,11 @@ def timing(reports):
             figures["routed"] = match.group(1) == "yes"
         elif match := CLOCK_LINE.fullmatch(line):
             figures["clock"] = float(match.group(1))
-        elif match := LATENCY_LINE.fullmatch(line):
-            figures["latency"] = (float(match.group(1)), float(match.group(2)))
+        elif match := SKEW_LINE.fullmatch(line):
+            figures["skew"] = float(match.group(1))
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-    needed = [(corner, check) for corner in CORNERS for check in CHECKS] + ["reset", "routed", "clock", "latency"]
+    needed = [(corner, check) for corner in CORNERS for check in CHECKS] + ["reset", "routed", "clock", "skew"]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path} has no line for {key}")
@@ -88,14 +88,14 @@ def drc_count(reports, logs):
     return entries
 
 
-def sdc_latency():
-    found = dict(SDC_LATENCY.findall(read(SDC_FILE)))
-    if set(found) != {"min", "max"}:
-        raise ReportError(f"{SDC_FILE} sets no port_latency_min and port_latency_max")
-    return (round(float(found["min"]), 1), round(float(found["max"]), 1))
+def sdc_skew():
+    found = SDC_SKEW.findall(read(SDC_FILE))
+    if len(found) != 1:
+        raise ReportError(f"{SDC_FILE} does not set port_skew once")
+    return round(float(found[0]), 1)
 
 
-def unit_row(run, unit, latency):
+def unit_row(run, unit, skew):
     reports = run / "reports/asap7" / unit / "base"
     logs = run / "logs/asap7" / unit / "base"
     row = {"unit": unit}
@@ -105,8 +105,8 @@ def unit_row(run, unit, latency):
     problems = []
     if row["clock"] != CLOCK_PS:
         problems.append(f"clock {row['clock']} ps")
-    if row["latency"] != latency:
-        problems.append("port clock latency %.1f to %.1f ps, not that of the SDC" % row["latency"])
+    if row["skew"] != skew:
+        problems.append("port skew %.1f ps, not that of the SDC" % row["skew"])
     for corner in CORNERS:
         for check in CHECKS:
             slack, failing = row[(corner, check)]
@@ -129,30 +129,30 @@ def main():
     arguments = parser.parse_args()
 
     try:
-        latency = sdc_latency()
+        skew = sdc_skew()
     except ReportError as error:
         print(f"pnr-report: FAILED, {error}")
         return 1
     header = ("unit", "cells", "buffers", "area/um2", "util/%", "WC setup", "WC hold", "BC setup", "BC hold",
-              "reset", "routed", "DRC", "port clock")
+              "reset", "routed", "DRC", "port skew")
     print("%-9s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s  %s" % header)
     unreadable = []
     failed = []
     for unit in arguments.units:
         try:
-            row = unit_row(arguments.run, unit, latency)
+            row = unit_row(arguments.run, unit, skew)
         except ReportError as error:
             print(f"{unit:9s} no figures: {error}")
             unreadable.append(unit)
             continue
         slacks = [row[(corner, check)][0] for corner in CORNERS for check in CHECKS]
-        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d  %.1f-%.1f" % (
+        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d  %.1f" % (
             unit, row["cells"], row["buffers"], row["area"], 100 * row["utilization"], *slacks,
-            "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"], *row["latency"]))
+            "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"], row["skew"]))
         if row["problems"]:
             failed.append(f"{unit} ({', '.join(row['problems'])})")
     print("cells without fillers, buffers added by timing repair, slack in ps at the 1739 ps clock with the "
-          "parasitics of the finish stage, port clock latency in ps (the SDC has %.1f-%.1f)" % latency)
+          "parasitics of the finish stage, port skew in ps (the SDC has %.1f)" % skew)
     if unreadable:
         print(f"pnr-report: FAILED, no figures for {' '.join(unreadable)}")
     if failed:

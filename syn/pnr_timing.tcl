@@ -42,7 +42,7 @@ if {[llength $reset_paths] == 0} {
   puts $tnb_handle [format "reset timed yes %.1f" $slack]
 }
 
-# PORT CLOCK LATENCY
+# PORT SKEW
 # Read back from the constraints in force, so the table can tell which SDC timed the unit
 set sdc_copy $::env(REPORTS_DIR)/tnb_pnr_timing.sdc
 write_sdc $sdc_copy
@@ -50,13 +50,11 @@ set sdc_handle [open $sdc_copy r]
 set sdc_text [read $sdc_handle]
 close $sdc_handle
 file delete $sdc_copy
-foreach bound {min max} {
-  if {![regexp -line "^set_clock_latency -source -$bound (\\S+) \\\[get_clocks \\{port_clk\\}\\\]\$" \
-          $sdc_text - latency($bound)]} {
-    error "no $bound source latency of port_clk in the constraints"
-  }
+if {![regexp -line {^set_input_delay (\S+) -clock \[get_clocks \{i_clk\}\] -min -add_delay -reference_pin \[get_pins \{(\S+)\}\]} \
+        $sdc_text - input_min reference]} {
+  error "no minimum input delay on the reference flop in the constraints"
 }
-puts $tnb_handle [format "port latency %.1f %.1f" $latency(min) $latency(max)]
+puts $tnb_handle [format "port skew %.1f reference %s" [expr {-$input_min}] $reference]
 
 # ROUTING
 puts $tnb_handle "routed [expr {[design_is_routed] ? {yes} : {no}}]"

@@ -70,7 +70,7 @@ pnr-timing: syn-flow-check
 	done
 
 # Clock tree insertion delay of each unit after its clock tree synthesis, at both corners,
-# which sets the latency of the port clock in the SDC
+# from which the port skew of the SDC was taken
 pnr-latency: syn-flow-check
 	@status=0; \
 	for design in $(PNR_DESIGNS); do \
