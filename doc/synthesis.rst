@@ -42,16 +42,17 @@ Flow
 Constraints
 -----------
 
-The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every other port has its delays on the virtual clock ``port_clk``, which has the same period and a source latency of 73.3 ps at the least and 324.5 ps at the most. Beyond that latency every port has a maximum input or output delay of 348 ps (20 % of the period) and a minimum of 0.
+The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every other port has its delays on ``i_clk`` with a reference pin, the clock pin of the unit's first flop by name. Beyond the clock arrival at that pin every port has a maximum input or output delay of 378 ps and a minimum of -30 ps.
 
-- Both PCIe controllers run on ``i_clk``, and their transaction-layer flops hang on the same clock tree as the bridge's own, so a port is launched or captured about as late as a flop of the bridge. The latency of ``port_clk`` is the range of the bridge's own clock tree insertion delays over every unit, from the earliest sink to the latest.
-- OpenSTA's ``set_clock_latency`` takes no corner, and the flow reads one SDC for both corners, so one range serves both. Its minimum is the earliest sink at the fast corner and its maximum the latest sink at the slow corner. OpenSTA could keep a separate SDC per mode (``read_sdc -mode``), but the stock flow defines its corners with a single mode.
-- OpenSTA takes the minimum as the early latency and the maximum as the late one. A port path is launched at the minimum and captured at the maximum for hold, and launched at the maximum and captured at the minimum for setup.
-- 20 % of the period covers the controller's clock-to-output or setup time and the wiring to the bridge.
-- Until clock tree synthesis ``i_clk`` is ideal, with no latency. ``make synth`` and the layout stages up to placement therefore capture an input path as early as 0 and launch an output path at 0, so input paths show less setup slack there than after clock tree synthesis, and output paths more.
+- Both PCIe controllers run on ``i_clk``, and their transaction-layer flops hang on the same clock tree as the bridge's own. At the top level that tree is balanced over every unit and both controllers, so a port of a unit is launched or captured at about the time the unit's own flops are clocked, at each corner.
+- OpenSTA propagates the clock to the reference pin at each corner separately once the tree is built, so the port delays follow the unit's own insertion delay at the slow and at the fast corner. Before clock tree synthesis the clock is ideal and the reference pin sees it at 0.
+- Two flops of the design are taken to be clocked at most 60 ps (``port_skew``) apart. That is the largest spread between the earliest and the latest flop of one unit at one corner in the table below (59.6 ps, ``tnb_cfg`` at WC). A path between two units crosses an output of one and an input of the other, so each port takes half of the skew. The maximum delays add 30 ps and the minimum delays are -30 ps, so a port path is launched 30 ps late and captured 30 ps early for setup, and the reverse for hold. A feed-through from an input to an output has to take 60 ps at the fast corner.
+- 20 % of the period (348 ps) covers the controller's clock-to-output or setup time and the wiring to the bridge.
 - ``i_rst_n`` has a false path. The synchronous reset reaches every control flop, the RAM write enables and the port handshake gates, and its net is buffered for that load only at placement. ``make pnr`` lifts this exception from the floorplan SDC on, so the reset is timed from placement onward.
 
-The insertion delays below were read by ``make pnr-latency`` (``report_clock_latency`` of OpenSTA) on the result of each unit's clock tree synthesis stage, ``make pnr-unit-<unit> PNR_STAGE=cts``, on the RTL of commit 86bc774. Those runs had a provisional latency of 150 to 230 ps in the SDC. ``tnb_cont`` stopped at the flow's limit of added hold buffers in that stage, so its figure comes from a run with the raised limit of ``syn/pnr_hold.tcl``. ``tnb_ord`` and ``tnb_npt`` were past the cell limit at this commit and have no figure.
+The previous SDC put the ports on a virtual clock whose latency spanned every unit at both corners (73.3 to 324.5 ps), because ``set_clock_latency`` takes no corner. At the fast corner that asked an output of a unit with a short tree to hold its value up to 251 ps past its own clock, and the hold buffers this took grew ``tnb_rx`` by 52.8 % and ``tnb_egr`` by 43.9 % until neither could be placed and routed (Layout results).
+
+The insertion delays below, from which ``port_skew`` was taken, were read by ``make pnr-latency`` (``report_clock_latency`` of OpenSTA) on the result of each unit's clock tree synthesis stage, ``make pnr-unit-<unit> PNR_STAGE=cts``, on the RTL of commit 86bc774. Those runs had a provisional latency of 150 to 230 ps in the SDC. ``tnb_cont`` stopped at the flow's limit of added hold buffers in that stage, so its figure comes from a run with the raised limit of ``syn/pnr_hold.tcl``. ``tnb_ord`` and ``tnb_npt`` were past the cell limit at this commit and have no figure.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +110,7 @@ The insertion delays below were read by ``make pnr-latency`` (``report_clock_lat
      - 73.3
      - 81.3
 
-The range is therefore 73.3 ps (``tnb_cont`` at the fast corner) to 324.5 ps (``tnb_cfg`` at the slow corner). It is wider than the spread of any one unit at one corner, so a port path must still be padded for hold wherever the flop at the bridge end has a short tree. An output launched by the earliest flop of ``tnb_cont`` at the fast corner needs about 251 ps from its clock pin to the port to meet hold, and an input captured by the latest flop of ``tnb_cfg`` at the slow corner needs as much from the port.
+The spread within one unit at one corner is 8.0 ps (``tnb_cont`` at BC) to 59.6 ps (``tnb_cfg`` at WC), and the units' trees differ from each other by up to 181 ps at WC. A tree built for the whole design would add buffers ahead of the short trees to balance them, so at the top level the units' flops would not keep those differences.
 
 Results
 -------

@@ -14,7 +14,7 @@ foreach corner {WC BC} {
       error "no $check path at corner $corner"
     }
 
-    # One path comes back for each capture clock, i_clk and port_clk
+    # One path comes back for each path group
     set slack inf
     foreach path $paths {
       set slack [expr {min($slack, [get_property $path slack])}]
@@ -54,7 +54,8 @@ if {![regexp -line {^set_input_delay (\S+) -clock \[get_clocks \{i_clk\}\] -min 
         $sdc_text - input_min reference]} {
   error "no minimum input delay on the reference flop in the constraints"
 }
-puts $tnb_handle [format "port skew %.1f reference %s" [expr {-$input_min}] $reference]
+# Each port takes half of the skew
+puts $tnb_handle [format "port skew %.1f reference %s" [expr {-2 * $input_min}] $reference]
 
 # ROUTING
 puts $tnb_handle "routed [expr {[design_is_routed] ? {yes} : {no}}]"
