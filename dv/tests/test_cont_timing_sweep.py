@@ -1,0 +1,623 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tb.controller import DEFAULT_CREDITS
+from tb.model import (
+    CFG_MSIX_CAP, CONT_ARM, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN,
+    MASK32, MEMORY_WRITES, REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS,
+    STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
+)
+from tb.msg_model import CAP_ENABLE_BIT, REG_DB_MASK, REG_DB_STATUS, REG_EVENT_VECTOR, REG_PEER_DB_SET, REG_PEER_SPAD, REG_SPAD
+from tb.scoreboard import EVENT_LATENCY
+from tb.tlp_stream import header_dwords
+from test_cont import (
+    after_rearm_traffic, answer_kind, bar0, clear_record, expected_cause, place_offset, program_segments, reenumerate,
+    start, wait_answers, with_context,
+)
+from test_cont_races import arm_and_clear_tlp, at_cycle, header_cycle
+from test_cont_rearm import measure_leads
+from test_msg import Vectors, posted_write_tlp
+
+CODES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: "FLR"}
+RESET_CYCLES = 80  # cycles the event input is held before the side recovers
+FLUSH_LIMIT = 1_500
+# A BAR0 write has one payload beat, so it leaves the receive pipeline 4 cycles after RX takes its last beat
+# (Containment, Events). With the event acted on EVENT_LATENCY edges after the edge that first samples its input,
+# a write of the failed side is still in the pipeline when that edge is at most this many cycles after its last beat.
+PIPELINE_EXIT = 4
+IN_PIPELINE = PIPELINE_EXIT - EVENT_LATENCY
+# Offsets are the edge that first samples the event input less the edge that takes the write's last beat.
+LIVE_OFFSETS = tuple(range(8, -5, -1))
+FAILED_OFFSETS = tuple(range(8, 0, -1))
+PEER_OFFSETS = tuple(range(14, -5, -1))
+CONT_OFFSETS = (REG_CONT_STATUS, REG_CONT_CAUSE, REG_CONT_DROPPED) + tuple(REG_CONT_HDR0 + 4 * n for n in range(4))
+PLACE = (0, 2)
+QUEUED = 3  # window writes held by posted credit when the event comes
+SPAD = 5
+DOORBELL = 6
+EVENT_VECTOR = 11
+
+
+# MODEL-FREE REGISTER READS
+class OpenRegisters:
+    """BAR0 reads of the given registers are judged by the test, which knows the cycle placement the
+    transaction-level model cannot see, so the model's prediction leaves their data open."""
+
+    def __init__(self, env, offsets):
+        self.env = env
+        self.offsets = set(offsets)
+        self.expect = env.scoreboard.expect
+        env.scoreboard.expect = self.hook
+
+    def hook(self, name, outcome):
+        completion = outcome.completion
+        tlp = getattr(outcome, "rx_tlp", None)
+        if outcome.action == "register read" and completion is not None and tlp is not None:
+            first = tlp.address - self.env.side(name).host.bars[0]
+            care = list(completion.care or [MASK32] * tlp.length)
+            for index in range(tlp.length):
+                if first + 4 * index in self.offsets:
+                    care[index] = 0
+            completion.care = care
+        self.expect(name, outcome)
+
+
+def decode_cause(value):
+    if not value & CONT_VALID:
+        return None
+    return value & 0x7, "B" if value & CONT_FAILED_B else "A"
+
+
+def cause_text(record):
+    return "empty" if record is None else f"{CODES.get(record[0], record[0])} of {record[1]}"
+
+
+async def wait_flushed(env, side, what, problems):
+    """CONT_STATUS read by side once the flush has finished, or the last value read and a problem."""
+    start_cycle = env.cycle
+    while True:
+        status = (await bar0(side, REG_CONT_STATUS))[0]
+        if status & STATUS_FLUSHED or env.cycle - start_cycle > FLUSH_LIMIT:
+            break
+        await env.cycles(20)
+    if not status & STATUS_FLUSHED:
+        problems.append(f"{what}: flush not finished {FLUSH_LIMIT} cycles after recovery, CONT_STATUS {status:#x}")
+    return status
+
+
+# PLACEMENT
+async def place(env, writes, offset, failed, code):
+    """Queue writes so that RX takes the last beat of each in cycle T, and drive the event input of failed so
+    that edge T + offset first samples it. A write of the failed side that would be queued after its input changed
+    is left out. Returns T, the sampling edge and the TLPs sent."""
+    target = env.cycle + 6 + max(env.leads.values()) + max(0, -offset)
+    driven = target + offset - 1
+    actions = [(driven, 1, None, None)]
+    for side, tlp in writes:
+        cycle = target - env.leads[side.name]
+        if side is failed and cycle >= driven:
+            continue
+        actions.append((cycle, 0, side, tlp))
+    sent = []
+    for cycle, kind, side, tlp in sorted(actions, key=lambda action: action[:2]):
+        await at_cycle(env, cycle)
+        if kind:
+            env.fail({failed: code})
+        else:
+            side.host.send(tlp)
+            sent.append(tlp)
+    return target, driven + 1, sent
+
+
+async def taken(env, tlp, what):
+    await env.wait_for(lambda: getattr(tlp, "rx_end", None) is not None, 400, f"{what}: last beat on RX")
+    return tlp.rx_end
+
+
+async def recover(env, failed, segments=False):
+    await env.cycles(RESET_CYCLES)
+    env.recover(failed)
+    await reenumerate(env, failed, segments=segments)
+    await env.quiesce()
+
+
+# ARM AND RECORD CLEAR
+class RecordState:
+    def __init__(self, record):
+        self.record = record
+
+
+async def record_round(env, code, failed, writer, offset, state):
+    """One write of CONT_CTRL.ARM and CONT_CAUSE bit 31 by writer, RX taking its last beat in T, with the event
+    input of failed first sampled in T + offset. When the live host writes, the failed host writes ARM in the
+    same cycle where its input still allows it."""
+    live = failed.peer
+    role = "live" if writer is live else "failed"
+    planned = f"{CODES[code]} of {failed.name}, arm and clear by {role} host {writer.name}"
+    write = arm_and_clear_tlp(writer.host)
+    writes = [(writer, write)]
+    if writer is live:
+        writes.append((failed, posted_write_tlp(failed, REG_CONT_CTRL, [CONT_ARM])))
+    _, sampled, _ = await place(env, writes, offset, failed, code)
+    actual = sampled - await taken(env, write, planned)
+    what = f"{planned}, input sampled {actual:+d} from the last beat"
+    await recover(env, failed)
+
+    # The live host's write is taken before the event is acted on when actual > -EVENT_LATENCY, so its arm is lost
+    # and its clear comes first (Ordering). The failed host's write is discarded with the receive pipeline when
+    # actual <= IN_PIPELINE, and otherwise applied before the event (Containment, Events).
+    if writer is live:
+        first = actual > -EVENT_LATENCY
+        want_record = (code, failed.name) if first else None
+        want_armed = set() if first else {live.name}
+    else:
+        first = actual > IN_PIPELINE
+        want_record = (code, failed.name) if first or state.record is None else state.record
+        want_armed = set()
+
+    problems = []
+    status = await wait_flushed(env, live, what, problems)
+    armed = {name for name in "AB" if status & STATUS_ARMED[name]}
+    if not status & STATUS_CONTAINED or armed != want_armed or status & (STATUS_IN_RESET["A"] | STATUS_IN_RESET["B"]):
+        problems.append(f"{what}: CONT_STATUS {status:#x}, expected contained, armed {sorted(want_armed) or 'none'} "
+                        f"and no side in reset")
+    seen = {}
+    for side in env.sides:
+        value = (await bar0(side, REG_CONT_CAUSE))[0]
+        seen[side.name] = value
+        if decode_cause(value) != want_record or value & CONT_HAS_HEADER:
+            problems.append(f"{what}: CONT_CAUSE {value:#x} read by host {side.name} ({cause_text(decode_cause(value))}), "
+                            f"expected {cause_text(want_record)} with bit 30 clear (old record {cause_text(state.record)})")
+    header = await bar0(live, REG_CONT_HDR0, 2) + await bar0(live, REG_CONT_HDR0 + 8, 2)
+    if any(header):
+        problems.append(f"{what}: CONT_HDR {[hex(dword) for dword in header]} with no window TLP sent")
+    state.record = decode_cause(seen[live.name])
+    env.log.info("%s: CONT_STATUS %#x, CONT_CAUSE %#x", what, status, seen[live.name])
+    return actual, problems
+
+
+async def record_sweep(dut, seed, code):
+    env = await start(dut, seed, watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    env.fail({env.b: code})
+    await recover(env, env.b)
+    await measure_leads(env)
+    state = RecordState((code, "B"))
+    problems, placed = [], set()
+    for offset in LIVE_OFFSETS:
+        for failed in env.sides:
+            actual, found = await record_round(env, code, failed, failed.peer, offset, state)
+            placed.add(("live", actual))
+            problems += found
+    for offset in FAILED_OFFSETS:
+        for failed in env.sides:
+            actual, found = await record_round(env, code, failed, failed, offset, state)
+            placed.add(("failed", actual))
+            problems += found
+    wanted = {("live", offset) for offset in LIVE_OFFSETS} | {("failed", offset) for offset in FAILED_OFFSETS}
+    assert wanted <= placed, f"testbench: offsets {sorted(wanted - placed)} never placed"
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+async def finish_contained(env):
+    """Clear the record and the count, re-arm and check traffic both ways and the scoreboard."""
+    for side in env.sides:
+        await program_segments(env, side)
+    await clear_record(env)
+    await env.rearm()
+    await after_rearm_traffic(env, writes=10, reads=4)
+
+
+@cocotb.test()
+@with_context
+async def test_arm_and_cause_clear_around_link_down(dut):
+    """Contained bridge. A host writes CONT_CTRL.ARM and CONT_CAUSE bit 31 in one write, RX takes its last beat in
+    cycle T, and i_link_up of either side falls so that T-4 to T+8 first samples it. From the live host, a write
+    taken before the cycle the event is acted on loses its arm and its clear comes first, so the new event is
+    recorded, and a later one leaves the host armed and the record empty. From the failed host (T+1 to T+8), the
+    write is discarded while still in the receive pipeline and applied before the event once it has left, and
+    never arms. Every offset is checked and every wrong one reported."""
+    await record_sweep(dut, "link_down_record_sweep_tamarind", EVENT_LINK_DOWN)
+
+
+@cocotb.test()
+@with_context
+async def test_arm_and_cause_clear_around_hot_reset(dut):
+    """The same sweep with i_hot_reset rising."""
+    await record_sweep(dut, "hot_reset_record_sweep_juniper", EVENT_HOT_RESET)
+
+
+@cocotb.test()
+@with_context
+async def test_arm_and_cause_clear_around_flr(dut):
+    """The same sweep with i_flr rising, both sides and both writers."""
+    await record_sweep(dut, "flr_record_sweep_quartz", EVENT_FLR)
+
+
+# CONT_DROPPED CLEAR
+async def dropped_round(env, code, failed, writer, offset, number):
+    """QUEUED window writes from the live host wait for posted credit at TX of failed. writer writes 0 to
+    CONT_DROPPED, RX takes its last beat in T, and the event input of failed is first sampled in T + offset."""
+    live = failed.peer
+    role = "live" if writer is live else "failed"
+    planned = f"{CODES[code]} of {failed.name}, CONT_DROPPED clear by {role} host {writer.name}"
+    await env.rearm()
+    old = (await bar0(live, REG_CONT_DROPPED))[0]
+    failed.ctrl.set_credits(ph=0)
+    mark = len(failed.ctrl.tx_log)
+    base = 0x10_0000 + 0x1000 * (number % 64)
+    queued = [live.host.window_write(PLACE[0], place_offset(PLACE, base + 0x100 * n), bytes(range(64)))
+              for n in range(QUEUED)]
+    await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in queued), 1_000,
+                       f"{planned}: writes taken on RX {live.name}")
+    await env.cycles(40)
+    write = posted_write_tlp(writer, REG_CONT_DROPPED, [0])
+    _, sampled, _ = await place(env, [(writer, write)], offset, failed, code)
+    actual = sampled - await taken(env, write, planned)
+    what = f"{planned}, input sampled {actual:+d} from the last beat"
+    await env.cycles(RESET_CYCLES)
+    failed.ctrl.set_credits(ph=DEFAULT_CREDITS["ph"])
+    env.recover(failed)
+    await reenumerate(env, failed)
+    await env.quiesce()
+
+    problems = []
+    delivered = sum(1 for _, tlp in failed.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES)
+    if delivered:
+        problems.append(f"{what}: {delivered} write(s) held by credit at the event reached TX {failed.name}")
+    value = (await bar0(live, REG_CONT_DROPPED))[0]
+    # A clear taken before the cycle the event is acted on comes first (Ordering). One taken later meets writes
+    # that the event has already dropped; the specification gives no cycle by which they are counted, so any
+    # count up to QUEUED is taken. The failed host's clear is discarded while it is still in the receive pipeline.
+    if writer is live:
+        allowed = (QUEUED,) if actual > -EVENT_LATENCY else tuple(range(QUEUED + 1))
+    else:
+        allowed = (QUEUED,) if actual > IN_PIPELINE else (old + QUEUED,)
+    if value not in allowed:
+        problems.append(f"{what}: CONT_DROPPED {value} with {old} before, expected {' or '.join(map(str, allowed))}")
+    env.log.info("%s: CONT_DROPPED %d (old %d)", what, value, old)
+    env.model.cont.settle_dropped(value)
+    env.scoreboard.settle_dropped()
+    return actual, problems
+
+
+async def dropped_sweep(dut, seed, rounds):
+    env = await start(dut, seed, watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    # an old count to tell a lost clear from one applied
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await recover(env, env.b, segments=True)
+    for number in range(2):
+        env.a.host.window_write(PLACE[0], place_offset(PLACE, 0x8_0000 + 0x100 * number), bytes(64))
+    await env.quiesce()
+    await measure_leads(env)
+    problems, placed = [], set()
+    for number, (code, failed_name, role, offset) in enumerate(rounds):
+        failed = env.a if failed_name == "A" else env.b
+        writer = failed if role == "failed" else failed.peer
+        actual, found = await dropped_round(env, code, failed, writer, offset, number)
+        placed.add((code, failed_name, role, actual))
+        problems += found
+    wanted = set(rounds)
+    assert wanted <= placed, f"testbench: rounds {sorted(wanted - placed)} never placed"
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+@cocotb.test()
+@with_context
+async def test_dropped_clear_by_live_host_around_link_down(dut):
+    """The bridge armed, three window writes from the live host wait for posted credit at the failed side's TX,
+    the live host writes 0 to CONT_DROPPED, RX takes it in cycle T, and the other side's link drops so that
+    T-4 to T+8 first samples it, for each side failing. A clear taken before the cycle the event is acted on
+    comes first, so CONT_DROPPED reads the three dropped writes."""
+    rounds = [(EVENT_LINK_DOWN, failed, "live", offset) for offset in LIVE_OFFSETS for failed in "AB"]
+    await dropped_sweep(dut, "dropped_clear_live_cobalt", rounds)
+
+
+@cocotb.test()
+@with_context
+async def test_dropped_clear_by_failed_host_each_event(dut):
+    """The same with the clear written by the host whose side fails, T+1 to T+8, for a link down, a hot reset and
+    an FLR. Still in its receive pipeline at the event, the clear is discarded and the old count stays under the
+    three dropped writes. Once it has left the pipeline it comes first and CONT_DROPPED reads three."""
+    rounds = [(code, failed, "failed", offset) for offset in FAILED_OFFSETS
+              for code, failed in ((EVENT_LINK_DOWN, "A"), (EVENT_HOT_RESET, "B"), (EVENT_FLR, "A"))]
+    await dropped_sweep(dut, "dropped_clear_failed_saffron", rounds)
+
+
+# PEER WRITES MEETING AN EVENT
+def monotonic_problems(samples, what):
+    """samples are (offset, dropped) past the receive pipeline: a peer write committed at one offset must be
+    committed at every later one, because the event then comes later still."""
+    kept = [offset for offset, dropped in samples if not dropped]
+    lost = [offset for offset, dropped in samples if dropped]
+    if kept and lost and max(lost) > min(kept):
+        return [f"{what}: peer write dropped at offset(s) {sorted(lost)} but committed at {sorted(kept)}, "
+                f"not one threshold"]
+    return []
+
+
+async def peer_spad_round(env, code, failed, offset, value):
+    """The live host writes PEER_SPAD toward failed, RX takes its last beat in T, and the event input of failed
+    is first sampled in T + offset. Returns the placed offset, CONT_DROPPED and the problems."""
+    live = failed.peer
+    planned = f"{CODES[code]} of {failed.name}, PEER_SPAD{SPAD} write from host {live.name}"
+    await env.rearm()
+    await clear_record(env)
+    write = posted_write_tlp(live, REG_PEER_SPAD + 4 * SPAD, [value])
+    _, sampled, _ = await place(env, [(live, write)], offset, failed, code)
+    actual = sampled - await taken(env, write, planned)
+    what = f"{planned}, input sampled {actual:+d} from the last beat"
+    await recover(env, failed)
+
+    problems = []
+    dropped = (await bar0(live, REG_CONT_DROPPED))[0]
+    cause = (await bar0(live, REG_CONT_CAUSE))[0]
+    header = await bar0(live, REG_CONT_HDR0, 2) + await bar0(live, REG_CONT_HDR0 + 8, 2)
+    spad = (await bar0(failed, REG_SPAD + 4 * SPAD))[0]
+    sent = header_dwords(write) + [0] * (4 - len(header_dwords(write)))
+    if decode_cause(cause) != (code, failed.name):
+        problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {cause_text((code, failed.name))}")
+    if actual <= IN_PIPELINE:
+        # taken while contained, or still in the receive pipeline at the event: handled at ingress, so dropped,
+        # counted and recorded as the first TLP handled at ingress (Containment, Events)
+        if dropped != 1:
+            problems.append(f"{what}: CONT_DROPPED {dropped}, expected 1 for a peer write handled at ingress")
+        if not cause & CONT_HAS_HEADER or header != sent:
+            problems.append(f"{what}: CONT_CAUSE {cause:#x} and CONT_HDR {[hex(d) for d in header]}, expected bit 30 "
+                            f"set and the peer write's header {[hex(d) for d in sent]}")
+    else:
+        # queued: committed before the event, or dropped from the queue and counted but not logged
+        if dropped not in (0, 1):
+            problems.append(f"{what}: CONT_DROPPED {dropped}, expected 0 or 1")
+        if cause & CONT_HAS_HEADER or any(header):
+            problems.append(f"{what}: CONT_CAUSE {cause:#x} and CONT_HDR {[hex(d) for d in header]} for a peer write "
+                            f"past the receive pipeline, which is not handled at ingress")
+    if spad != 0:
+        problems.append(f"{what}: SPAD{SPAD} of side {failed.name} reads {spad:#x} after its function reset, "
+                        f"expected 0 (an event of the destination leaves its registers unchanged)")
+    env.log.info("%s: CONT_DROPPED %d, CONT_CAUSE %#x", what, dropped, cause)
+    env.model.cont.settle_dropped(dropped)
+    env.scoreboard.settle_dropped()
+    return actual, dropped, problems
+
+
+@cocotb.test()
+@with_context
+async def test_peer_spad_toward_failed_side_each_event(dut):
+    """The bridge armed, the live host writes PEER_SPAD toward the other side, RX takes it in cycle T, and the
+    other side fails (link down of B, hot reset of A, FLR of B) so that T-4 to T+14 first samples the input.
+    Taken while contained or still in the receive pipeline at the event, the write is handled at ingress:
+    dropped, counted and recorded in CONT_HDR. Past the pipeline it is committed or dropped and counted without
+    a log, with one threshold over the offsets. The destination's scratchpad reads 0 after its reset at every
+    offset."""
+    env = await start(dut, "peer_spad_sweep_amaranth", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    await measure_leads(env)
+    problems, placed = [], set()
+    for code, failed in ((EVENT_LINK_DOWN, env.b), (EVENT_HOT_RESET, env.a), (EVENT_FLR, env.b)):
+        samples = []
+        for offset in PEER_OFFSETS:
+            value = env.rng.getrandbits(32) | 1
+            actual, dropped, found = await peer_spad_round(env, code, failed, offset, value)
+            placed.add((code, actual))
+            problems += found
+            if actual > IN_PIPELINE:
+                samples.append((actual, dropped))
+        problems += monotonic_problems(samples, f"{CODES[code]} of {failed.name}")
+        env.log.info("%s of %s: dropped past the pipeline %s", CODES[code], failed.name, samples)
+    wanted = {(code, offset) for code in CODES for offset in PEER_OFFSETS}
+    assert wanted <= placed, f"testbench: rounds {sorted(wanted - placed)} never placed"
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+async def msix_setup(side):
+    """MSI-X enabled on side with the doorbell and event vectors unmasked."""
+    view = Vectors(side)
+    await view.program(DOORBELL)
+    await view.program(EVENT_VECTOR)
+    await side.host.bar0_write(REG_DB_MASK, [~(1 << DOORBELL) & MASK32])
+    await side.host.bar0_write(REG_EVENT_VECTOR, [EVENT_VECTOR])
+    await side.host.cfg_write(CFG_MSIX_CAP, CAP_ENABLE_BIT, be=0x8)
+    return view
+
+
+async def doorbell_round(env, code, failed, offset, view):
+    """The failed host rings doorbell DOORBELL of the live side, RX takes its last beat in T, and its own event
+    input is first sampled in T + offset."""
+    live = failed.peer
+    planned = f"{CODES[code]} of {failed.name}, PEER_DB_SET from the failed host"
+    await env.rearm()
+    await clear_record(env)
+    mark = view.mark()
+    write = posted_write_tlp(failed, REG_PEER_DB_SET, [1 << DOORBELL])
+    _, sampled, _ = await place(env, [(failed, write)], offset, failed, code)
+    actual = sampled - await taken(env, write, planned)
+    what = f"{planned}, input sampled {actual:+d} from the last beat"
+    await recover(env, failed)
+    await env.cycles(200)
+
+    problems = []
+    status = (await bar0(live, REG_DB_STATUS))[0]
+    dropped = (await bar0(live, REG_CONT_DROPPED))[0]
+    seen = view.seen(mark)
+    rung = bool(status >> DOORBELL & 1)
+    rings, events = seen.count(DOORBELL), seen.count(EVENT_VECTOR)
+    if events != 1:
+        problems.append(f"{what}: {events} MSI-X write(s) of EVENT_VECTOR on TX {live.name}, expected 1")
+    if actual <= IN_PIPELINE:
+        # discarded with the failed side's receive pipeline, and not counted
+        if rung or rings or dropped:
+            problems.append(f"{what}: DB_STATUS {status:#x}, {rings} doorbell MSI-X write(s), CONT_DROPPED {dropped}; "
+                            f"a peer write in the failed side's receive pipeline is discarded and not counted")
+    elif not ((rung and rings == 1 and dropped == 0) or (not rung and rings == 0 and dropped == 1)):
+        problems.append(f"{what}: DB_STATUS {status:#x}, {rings} doorbell MSI-X write(s), CONT_DROPPED {dropped}; "
+                        f"expected applied with one MSI-X write and nothing counted, or dropped and counted once")
+    env.log.info("%s: DB_STATUS %#x, MSI-X %s, CONT_DROPPED %d", what, status, seen, dropped)
+    # the model cannot place the race, so it takes the doorbell state read back, checked above
+    live.state.message.db_status = status
+    if rung:
+        await live.host.bar0_write(REG_DB_STATUS, [1 << DOORBELL])
+    env.model.cont.settle_dropped(dropped)
+    env.scoreboard.settle_dropped()
+    return actual, 0 if rung else 1, problems
+
+
+@cocotb.test()
+@with_context
+async def test_peer_doorbell_from_failed_side_each_event(dut):
+    """The bridge armed and MSI-X enabled on the live side, the host of the other side rings one of its doorbells,
+    RX takes the write in cycle T, and its own side fails (link down of B, hot reset of A, FLR of B) so that T+1 to
+    T+14 first samples the input. In the receive pipeline at the event, the write is discarded without a count.
+    Past it, the doorbell is set with exactly one MSI-X write, or dropped and counted once, with one threshold over
+    the offsets. The live side gets exactly one MSI-X write on its EVENT_VECTOR each time."""
+    env = await start(dut, "peer_doorbell_sweep_cinnabar", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    await measure_leads(env)
+    problems, placed = [], set()
+    for code, failed in ((EVENT_LINK_DOWN, env.b), (EVENT_HOT_RESET, env.a), (EVENT_FLR, env.b)):
+        view = await msix_setup(failed.peer)
+        samples = []
+        for offset in [offset for offset in PEER_OFFSETS if offset > 0]:
+            actual, dropped, found = await doorbell_round(env, code, failed, offset, view)
+            placed.add((code, actual))
+            problems += found
+            if actual > IN_PIPELINE:
+                samples.append((actual, dropped))
+        problems += monotonic_problems(samples, f"{CODES[code]} of {failed.name}")
+        env.log.info("%s of %s: dropped past the pipeline %s", CODES[code], failed.name, samples)
+    wanted = {(code, offset) for code in CODES for offset in PEER_OFFSETS if offset > 0}
+    assert wanted <= placed, f"testbench: rounds {sorted(wanted - placed)} never placed"
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# EVENTS OF BOTH SIDES CLOSE TOGETHER
+BOTH_OFFSETS = tuple(range(-6, 7))
+QUIET_VECTOR_GAP = 3  # acted-on cycles apart within which the first event's MSI-X cannot have been taken
+
+
+async def both_round(env, codes, gap, views):
+    """Side A's event input is first sampled in cycle S and side B's in S + gap."""
+    what = f"{CODES[codes['A']]} of A and {CODES[codes['B']]} of B {gap:+d} cycles later"
+    await clear_record(env)
+    marks = {name: view.mark() for name, view in views.items()}
+    sample_a = env.cycle + 8 + max(0, -gap)
+    sample_b = sample_a + gap
+    plan = {}
+    for side, cycle in ((env.a, sample_a), (env.b, sample_b)):
+        plan.setdefault(cycle - 1, []).append(side)
+    for cycle in sorted(plan):
+        await at_cycle(env, cycle)
+        env.fail({side: codes[side.name] for side in plan[cycle]})
+    await env.cycles(RESET_CYCLES)
+    env.recover(env.a, env.b)
+    for side in env.sides:
+        await reenumerate(env, side, segments=False)
+    await env.quiesce()
+    await env.cycles(100)
+
+    problems = []
+    first = "A" if gap >= 0 else "B"
+    want = (codes[first], first)
+    for side in env.sides:
+        cause = (await bar0(side, REG_CONT_CAUSE))[0]
+        if decode_cause(cause) != want or cause & CONT_HAS_HEADER:
+            problems.append(f"{what}: CONT_CAUSE {cause:#x} read by host {side.name}, expected {cause_text(want)} "
+                            f"with bit 30 clear")
+    status = await wait_flushed(env, env.a, what, problems)
+    if not status & STATUS_CONTAINED or status & 0x3C:
+        problems.append(f"{what}: CONT_STATUS {status:#x}, expected contained, nothing armed, no side in reset")
+    for name, view in views.items():
+        count = view.seen(marks[name]).count(EVENT_VECTOR)
+        # The side that fails first never gets the interrupt. The other is raised one at the first event and is
+        # dropped by its own event unless it has started, and the egress takes a vector 4 cycles after its raise
+        # at the earliest (Doorbells, scratchpads and MSI-X).
+        second = name != first and gap != 0
+        allowed = (0, 1) if second and abs(gap) > QUIET_VECTOR_GAP else (0,)
+        if count not in allowed:
+            problems.append(f"{what}: {count} MSI-X write(s) of EVENT_VECTOR on TX {name}, expected "
+                            f"{' or '.join(map(str, allowed))}")
+    env.log.info("%s: CONT_STATUS %#x, MSI-X %s", what, status,
+                 {name: view.seen(marks[name]) for name, view in views.items()})
+    return problems
+
+
+@cocotb.test()
+@with_context
+async def test_events_of_both_sides_close_together(dut):
+    """MSI-X enabled on both sides with EVENT_VECTOR unmasked. Side B's event input is first sampled from six
+    cycles before to six after side A's, each a link down, hot reset or FLR drawn at random: the record holds the
+    event acted on first (side A's when both are acted on in one cycle), the bridge is contained with nothing
+    armed, the side failing first gets no interrupt, and the other gets none when the two events are acted on
+    within three cycles. After the last round both hosts re-arm and traffic crosses."""
+    env = await start(dut, "both_sides_close_mulberry", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    problems = []
+    for gap in BOTH_OFFSETS:
+        views = {side.name: await msix_setup(side) for side in env.sides}
+        codes = {name: env.rng.choice(tuple(CODES)) for name in "AB"}
+        problems += await both_round(env, codes, gap, views)
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# FAR EVENT WHILE THE ANSWER IS HALF SENT
+ANSWER_BEATS = (1, 2, 20, 40, 60, 79)  # beats of the 80-beat answer taken by TX when the far input changes
+
+
+async def beats_taken(env, side, count, what):
+    """Return in the cycle in which TX of side has taken count beats since the call."""
+    bus = side.ctrl.tx_bus
+    seen = 0
+    edge = RisingEdge(env.dut.i_clk)
+    for _ in range(20_000):
+        await edge
+        if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1":
+            seen += 1
+            if seen == count:
+                return env.cycle
+    raise AssertionError(f"{what}: TX {side.name} took {seen} beats, not {count}")
+
+
+@cocotb.test()
+@with_context
+async def test_far_event_while_answer_half_sent(dut):
+    """A host reads 4 KB through its window (sixteen completions of 256 bytes, 80 beats) with its TX taking one
+    beat in two, and the far side gets a link down, hot reset or FLR while the answer leaves: after its first
+    header, or its 2nd, 20th, 40th, 60th or 79th beat. The answer's first completion has started, so the read
+    finishes with its real data, whole and in order, and the scoreboard finds nothing else on either TX."""
+    env = await start(dut, "far_event_mid_answer_sorrel", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    problems = []
+    number = 0
+    for code in CODES:
+        for beat in ANSWER_BEATS:
+            near = env.a if number % 2 == 0 else env.b
+            far = near.peer
+            what = f"{CODES[code]} of {far.name} after beat {beat} of the answer to host {near.name}"
+            await env.quiesce()
+            near.ctrl.tx_pause(0.5)
+            handle = near.host.window_read(0, place_offset(PLACE, 0x20_0000 + 0x1000 * number), 4096)
+            cycle = await beats_taken(env, near, beat, what)
+            env.fail({far: code})
+            await wait_answers(env, [handle], 4_000, what)
+            near.ctrl.tx_pause(0)
+            kind = answer_kind(handle)
+            first = header_cycle(near, handle.completions[0])
+            if kind != "data" or len(handle.data) != 4096 or len(handle.completions) != 16:
+                problems.append(f"{what}: answered {kind} in {len(handle.completions)} completion(s) with "
+                                f"{len(handle.data)} bytes, expected the real 4 KB in 16")
+            if first > cycle:
+                problems.append(f"testbench: {what}: first completion in cycle {first}, after the event in {cycle}")
+            await recover(env, far, segments=True)
+            await env.rearm()
+            number += 1
+    try:
+        env.check()
+    except AssertionError as error:
+        problems.append(str(error))
+    await after_rearm_traffic(env, writes=10, reads=4)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
