@@ -3,7 +3,7 @@ from cocotb.triggers import RisingEdge
 
 from tb.controller import DEFAULT_CREDITS
 from tb.model import (
-    CFG_MSIX_CAP, CONT_ARM, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN,
+    CAUSE_MEMORY_DISABLED, CFG_MSIX_CAP, ERR_VALID, REG_CNT_REFUSED, REG_ERR_CAUSE, REG_ERR_HDR0, REG_RID_CTRL, CONT_ARM, CONT_FAILED_B, CONT_HAS_HEADER, CONT_VALID, EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN,
     MASK32, MEMORY_WRITES, REG_CONT_CAUSE, REG_CONT_CTRL, REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS,
     STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
 )
@@ -31,7 +31,7 @@ LIVE_OFFSETS = tuple(range(8, -5, -1))
 FAILED_OFFSETS = tuple(range(8, 0, -1))
 PEER_OFFSETS = tuple(range(14, -5, -1))
 CONT_OFFSETS = (REG_CONT_STATUS, REG_CONT_CAUSE, REG_CONT_DROPPED) + tuple(REG_CONT_HDR0 + 4 * n for n in range(4))
-PLACE = (0, 2)
+PLACE = (0, 2)  # window 0 segment 2, 1 MB from its BAR offset 0x20_0000
 QUEUED = 3  # window writes held by posted credit when the event comes
 SPAD = 5
 DOORBELL = 6
@@ -246,7 +246,7 @@ async def dropped_round(env, code, failed, writer, offset, number):
     old = (await bar0(live, REG_CONT_DROPPED))[0]
     failed.ctrl.set_credits(ph=0)
     mark = len(failed.ctrl.tx_log)
-    base = 0x10_0000 + 0x1000 * (number % 64)
+    base = 0x1_0000 + 0x1000 * (number % 32)
     queued = [live.host.window_write(PLACE[0], place_offset(PLACE, base + 0x100 * n), bytes(range(64)))
               for n in range(QUEUED)]
     await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in queued), 1_000,
@@ -496,7 +496,7 @@ async def test_peer_doorbell_from_failed_side_each_event(dut):
 
 
 # EVENTS OF BOTH SIDES CLOSE TOGETHER
-BOTH_OFFSETS = tuple(range(-6, 7))
+BOTH_OFFSETS = tuple(range(-16, 17, 2)) + (-5, -3, -1, 1, 3, 5)
 QUIET_VECTOR_GAP = 3  # acted-on cycles apart within which the first event's MSI-X cannot have been taken
 
 
@@ -549,8 +549,8 @@ async def both_round(env, codes, gap, views):
 @cocotb.test()
 @with_context
 async def test_events_of_both_sides_close_together(dut):
-    """MSI-X enabled on both sides with EVENT_VECTOR unmasked. Side B's event input is first sampled from six
-    cycles before to six after side A's, each a link down, hot reset or FLR drawn at random: the record holds the
+    """MSI-X enabled on both sides with EVENT_VECTOR unmasked. Side B's event input is first sampled from sixteen
+    cycles before to sixteen after side A's, each a link down, hot reset or FLR drawn at random: the record holds the
     event acted on first (side A's when both are acted on in one cycle), the bridge is contained with nothing
     armed, the side failing first gets no interrupt, and the other gets none when the two events are acted on
     within three cycles. After the last round both hosts re-arm and traffic crosses."""
@@ -600,7 +600,7 @@ async def test_far_event_while_answer_half_sent(dut):
             what = f"{CODES[code]} of {far.name} after beat {beat} of the answer to host {near.name}"
             await env.quiesce()
             near.ctrl.tx_pause(0.5)
-            handle = near.host.window_read(0, place_offset(PLACE, 0x20_0000 + 0x1000 * number), 4096)
+            handle = near.host.window_read(0, place_offset(PLACE, 0x2_0000 + 0x1000 * number), 4096)
             cycle = await beats_taken(env, near, beat, what)
             env.fail({far: code})
             await wait_answers(env, [handle], 4_000, what)
@@ -620,4 +620,220 @@ async def test_far_event_while_answer_half_sent(dut):
     except AssertionError as error:
         problems.append(str(error))
     await after_rearm_traffic(env, writes=10, reads=4)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# SECOND EVENT DURING THE FLUSH
+FLUSH_GAPS = (0, 1, 2, 3, 4, 6, 8, 12, 16, 18, 19, 20, 21, 22, 24, 28, 40, 64)
+HELD_READS = 6
+
+
+@cocotb.test()
+@with_context
+async def test_requester_event_during_flush_of_far_event(dut):
+    """Host A has six 512-byte reads waiting at B's completer when side B's link drops or B goes through a hot reset,
+    so each is owed one Completer Abort. Side A then fails too (link down, hot reset or FLR), its input first
+    sampled 0 to 64 cycles after B's: answers not started by A's event are dropped with A's reads, none leaves
+    TX A after that, the record keeps B's event (A's when both are acted on in one cycle), the flush finishes
+    and the bridge re-arms once both hosts arm, with traffic crossing again."""
+    env = await start(dut, "flush_second_event_marigold", watchdog=1_500_000, tx_pause=0.2, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    near, far = env.a, env.b
+    problems = []
+    for number, gap in enumerate(FLUSH_GAPS):
+        far_code = (EVENT_LINK_DOWN, EVENT_HOT_RESET)[number % 2]
+        near_code = tuple(CODES)[number % 3]
+        what = f"{CODES[far_code]} of B, then {CODES[near_code]} of A sampled {gap} cycle(s) later"
+        await clear_record(env)
+        mark = len(far.mem.requests)
+        far.mem.latency = 3_000
+        handles = [near.host.window_read(0, place_offset(PLACE, 0x3_0000 + 0x2000 * number + 0x200 * n), 512)
+                   for n in range(HELD_READS)]
+        await env.wait_for(lambda: len(far.mem.requests) - mark >= HELD_READS, 4_000, f"{what}: pieces on TX B")
+        await env.cycles(20)
+        if gap == 0:
+            env.fail({far: far_code, near: near_code})
+        else:
+            env.fail({far: far_code})
+            await at_cycle(env, env.cycle + gap)
+            env.fail({near: near_code})
+        await env.cycles(RESET_CYCLES)
+        far.mem.latency = (8, 24)
+        env.recover(near, far)
+        for side in env.sides:
+            await reenumerate(env, side)
+        await env.quiesce()
+
+        # answers on TX A after A's event are judged by the scoreboard, which knows the TLPs allowed to follow
+        answered = sum(1 for handle in handles if handle.completions)
+        want = (near_code, "A") if gap == 0 else (far_code, "B")
+        cause = (await bar0(near, REG_CONT_CAUSE))[0]
+        if decode_cause(cause) != want:
+            problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {cause_text(want)}")
+        status = await wait_flushed(env, near, what, problems)
+        if not status & STATUS_CONTAINED or status & 0x3C:
+            problems.append(f"{what}: CONT_STATUS {status:#x}, expected contained, nothing armed, no side in reset")
+        env.log.info("%s: %d of %d reads answered before A's event, CONT_STATUS %#x", what, answered, HELD_READS, status)
+        await env.rearm()
+    try:
+        env.check()
+    except AssertionError as error:
+        problems.append(str(error))
+    await after_rearm_traffic(env, writes=10, reads=4)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# DOORBELL BEHIND A WINDOW WRITE
+DATA_OFFSETS = tuple(range(1, 25))
+HELD_OFFSETS = (1, 2, 3, 4, 6, 10, 16, 24)  # rounds with the window write held by posted credit at the live TX
+DATA_BYTES = 256
+
+
+async def doorbell_behind_write_round(env, code, failed, offset, view, number, held):
+    """The failed host sends a 256-byte window write and then rings a doorbell of the live side, with its own
+    event input first sampled offset cycles after RX takes the doorbell's last beat. With held, the live TX has
+    no posted credit until after the event, so the window write cannot start."""
+    live = failed.peer
+    planned = f"{CODES[code]} of {failed.name}, window write{' held by credit' if held else ''} and PEER_DB_SET behind it"
+    await env.rearm()
+    await clear_record(env)
+    if held:
+        live.ctrl.set_credits(ph=0)
+    mark = view.mark()
+    address = failed.host.bars[2] + place_offset(PLACE, 0x5_0000 + 0x1000 * (number % 64))
+    data = bytes(env.rng.getrandbits(8) for _ in range(DATA_BYTES))
+    window = failed.host.memory_tlp(True, address)
+    window.set_addr_be_data(address, data)
+    ring = posted_write_tlp(failed, REG_PEER_DB_SET, [1 << DOORBELL])
+    failed.host.send(window)
+    await taken(env, window, planned)
+    _, sampled, _ = await place(env, [(failed, ring)], offset, failed, code)
+    actual = sampled - await taken(env, ring, planned)
+    what = f"{planned}, input sampled {actual:+d} from the doorbell's last beat"
+    if held:
+        await env.cycles(EVENT_LATENCY + 4)
+        live.ctrl.set_credits(ph=DEFAULT_CREDITS["ph"])
+    await recover(env, failed, segments=True)
+    await env.cycles(200)
+
+    problems = []
+    seen = view.seen(mark)
+    tx = [(cycle, tlp) for cycle, tlp in live.ctrl.tx_log if cycle >= window.rx_cycle and tlp is not None
+          and (tlp.fmt, tlp.type) in MEMORY_WRITES]
+    delivered = [cycle for cycle, tlp in tx if tlp.length == DATA_BYTES // 4 and bytes(tlp.data[:DATA_BYTES]) == data]
+    rings = [cycle for cycle, tlp in tx if view.vector_of(tlp) == DOORBELL]
+    status = (await bar0(live, REG_DB_STATUS))[0]
+    dropped = (await bar0(live, REG_CONT_DROPPED))[0]
+    rung = bool(status >> DOORBELL & 1)
+    if seen.count(EVENT_VECTOR) != 1:
+        problems.append(f"{what}: {seen.count(EVENT_VECTOR)} MSI-X write(s) of EVENT_VECTOR on TX {live.name}, expected 1")
+    if len(rings) != (1 if rung else 0) or len(delivered) > 1:
+        problems.append(f"{what}: DB_STATUS {status:#x} with {len(rings)} doorbell MSI-X write(s) and the window write "
+                        f"sent {len(delivered)} time(s)")
+    if rung and not delivered:
+        problems.append(f"{what}: doorbell applied but the window write ahead of it never left TX {live.name}")
+    if rings and delivered and rings[0] < delivered[0]:
+        problems.append(f"{what}: doorbell MSI-X write in cycle {rings[0]} before the window write in {delivered[0]}")
+    if held and (rung or delivered):
+        problems.append(f"{what}: window write sent {len(delivered)} time(s) and DB_STATUS {status:#x}, although no "
+                        f"posted credit was given until after the event")
+    if rung and actual <= IN_PIPELINE:
+        problems.append(f"{what}: doorbell applied although it was in the failed side's receive pipeline")
+    # A write counts when it left the receive pipeline and never reached its TX (or the registers); the window
+    # write leaves 3 cycles after its last beat, the doorbell 4 after its own.
+    window_out = window.rx_end + 3 < sampled + EVENT_LATENCY
+    ring_out = actual > IN_PIPELINE
+    want = (1 if window_out and not delivered else 0) + (1 if ring_out and not rung else 0)
+    if dropped != want:
+        problems.append(f"{what}: CONT_DROPPED {dropped}, expected {want} (window write sent {bool(delivered)}, "
+                        f"doorbell applied {rung})")
+    env.log.info("%s: window write sent %s, DB_STATUS %#x, MSI-X %s, CONT_DROPPED %d", what, delivered, status, seen,
+                 dropped)
+    live.state.message.db_status = status
+    if rung:
+        await live.host.bar0_write(REG_DB_STATUS, [1 << DOORBELL])
+    env.model.cont.settle_dropped(dropped)
+    env.scoreboard.settle_dropped()
+    return actual, (bool(delivered), rung), problems
+
+
+@cocotb.test()
+@with_context
+async def test_doorbell_behind_window_write_at_source_event(dut):
+    """The host of one side sends a 256-byte window write toward the other and rings a doorbell of the other
+    behind it, and its own side fails (link down of A, hot reset of B, FLR of A) with the input first sampled 1 to
+    24 cycles after RX takes the doorbell, with posted credit at the live TX and, at some offsets, without it
+    until after the event. A doorbell applied never passes its data: its one MSI-X write follows
+    the window write on the live TX. The EVENT_VECTOR interrupt is sent once. CONT_DROPPED counts exactly the
+    writes that left the failed side's receive pipeline and were lost."""
+    env = await start(dut, "doorbell_behind_data_vermilion", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    await measure_leads(env)
+    problems, placed = [], set()
+    number = 0
+    for code, failed in ((EVENT_LINK_DOWN, env.a), (EVENT_HOT_RESET, env.b), (EVENT_FLR, env.a)):
+        view = await msix_setup(failed.peer)
+        outcomes = []
+        for offset, held in [(offset, False) for offset in DATA_OFFSETS] + [(offset, True) for offset in HELD_OFFSETS]:
+            actual, outcome, found = await doorbell_behind_write_round(env, code, failed, offset, view, number, held)
+            number += 1
+            placed.add((code, actual, held))
+            outcomes.append((actual, outcome))
+            problems += found
+        env.log.info("%s of %s: (offset, (window write sent, doorbell applied)) %s", CODES[code], failed.name, outcomes)
+        reached = {outcome for _, outcome in outcomes}
+        if not {(False, False), (True, True)} <= reached:
+            problems.append(f"{CODES[code]} of {failed.name}: the sweep reached only {sorted(reached)}")
+    wanted = {(code, offset, False) for code in CODES for offset in DATA_OFFSETS}
+    wanted |= {(code, offset, True) for code in CODES for offset in HELD_OFFSETS}
+    assert wanted <= placed, f"testbench: rounds {sorted(wanted - placed)} never placed"
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# FIRST ACCESS AS THE FUNCTION RESET ENDS
+RELEASE_OFFSETS = tuple(range(-3, 5))
+
+
+@cocotb.test()
+@with_context
+async def test_first_write_around_reset_end(dut):
+    """A side fails (link down, hot reset or FLR, each side), and its host presents a BAR0 write on RX from three
+    cycles before to four after the cycle its event input returns. RX holds the write until the function reset has
+    ended, and it is then handled like any other TLP: refused because Memory Space Enable is clear, logged with
+    cause 4 and its header, and counted once in CNT_REFUSED. Nothing of it reaches the bridge during the reset."""
+    env = await start(dut, "first_write_release_heather", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    problems = []
+    for code in CODES:
+        for failed in env.sides:
+            for offset in RELEASE_OFFSETS:
+                what = f"{CODES[code]} of {failed.name}, BAR0 write presented {offset:+d} from the input's return"
+                env.fail({failed: code})
+                release = env.cycle + RESET_CYCLES
+                tlp = posted_write_tlp(failed, REG_RID_CTRL, [1])
+                for cycle, action in sorted(((release, "release"), (release + offset, "send")),
+                                            key=lambda entry: (entry[0], entry[1] == "send")):
+                    await at_cycle(env, cycle)
+                    if action == "release":
+                        env.recover(failed)
+                    else:
+                        failed.host.send(tlp)
+                await taken(env, tlp, what)
+                if tlp.rx_cycle <= release + 1:
+                    problems.append(f"{what}: RX took the write in cycle {tlp.rx_cycle}, with the input returning "
+                                    f"only at edge {release + 1}")
+                await reenumerate(env, failed, segments=False)
+                await env.quiesce()
+                cause = (await bar0(failed, REG_ERR_CAUSE))[0]
+                header = (await bar0(failed, REG_ERR_HDR0))[0]
+                refused = (await bar0(failed, REG_CNT_REFUSED))[0]
+                sent = header_dwords(tlp)[0]
+                if cause != ERR_VALID | CAUSE_MEMORY_DISABLED or header != sent or refused != 1:
+                    problems.append(f"{what}: ERR_CAUSE {cause:#x}, ERR_HDR0 {header:#x}, CNT_REFUSED {refused}, "
+                                    f"expected {ERR_VALID | CAUSE_MEMORY_DISABLED:#x}, {sent:#x} and 1")
+                env.log.info("%s: taken in cycle %d, return sampled at %d, ERR_CAUSE %#x", what, tlp.rx_cycle,
+                             release + 1, cause)
+                await failed.host.bar0_write(REG_ERR_CAUSE, [ERR_VALID])
+                await failed.host.bar0_write(REG_CNT_REFUSED, [0])
+    await finish_contained(env)
     assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
