@@ -33,7 +33,8 @@ PEER_OFFSETS = tuple(range(14, -5, -1))
 CONT_OFFSETS = (REG_CONT_STATUS, REG_CONT_CAUSE, REG_CONT_DROPPED) + tuple(REG_CONT_HDR0 + 4 * n for n in range(4))
 PLACE = (0, 2)  # window 0 segment 2, 1 MB from its BAR offset 0x20_0000
 QUEUED = 3  # window writes held by posted credit when the event comes
-SPAD = 5
+LOCAL_SPAD = 15  # a two-DW write of SPAD15 and PEER_SPAD0 is a peer write that leaves SPAD15 unchanged
+PEER_SPAD = 0
 DOORBELL = 6
 EVENT_VECTOR = 11
 
@@ -340,13 +341,14 @@ def monotonic_problems(samples, what):
 
 
 async def peer_spad_round(env, code, failed, offset, value):
-    """The live host writes PEER_SPAD toward failed, RX takes its last beat in T, and the event input of failed
-    is first sampled in T + offset. Returns the placed offset, CONT_DROPPED and the problems."""
+    """The live host writes SPAD15 and PEER_SPAD0 in one two-DW write, RX takes its last beat in T, and the event
+    input of failed is first sampled in T + offset. Returns the placed offset, CONT_DROPPED and the problems."""
     live = failed.peer
-    planned = f"{CODES[code]} of {failed.name}, PEER_SPAD{SPAD} write from host {live.name}"
+    planned = f"{CODES[code]} of {failed.name}, SPAD{LOCAL_SPAD} and PEER_SPAD{PEER_SPAD} write from host {live.name}"
     await env.rearm()
     await clear_record(env)
-    write = posted_write_tlp(live, REG_PEER_SPAD + 4 * SPAD, [value])
+    local = (await bar0(live, REG_SPAD + 4 * LOCAL_SPAD))[0]
+    write = posted_write_tlp(live, REG_SPAD + 4 * LOCAL_SPAD, [~value & MASK32, value])
     _, sampled, _ = await place(env, [(live, write)], offset, failed, code)
     actual = sampled - await taken(env, write, planned)
     what = f"{planned}, input sampled {actual:+d} from the last beat"
@@ -356,7 +358,11 @@ async def peer_spad_round(env, code, failed, offset, value):
     dropped = (await bar0(live, REG_CONT_DROPPED))[0]
     cause = (await bar0(live, REG_CONT_CAUSE))[0]
     header = await bar0(live, REG_CONT_HDR0, 2) + await bar0(live, REG_CONT_HDR0 + 8, 2)
-    spad = (await bar0(failed, REG_SPAD + 4 * SPAD))[0]
+    spad = (await bar0(failed, REG_SPAD + 4 * PEER_SPAD))[0]
+    kept = (await bar0(live, REG_SPAD + 4 * LOCAL_SPAD))[0]
+    if kept != local:
+        problems.append(f"{what}: SPAD{LOCAL_SPAD} of side {live.name} reads {kept:#x}, was {local:#x}; the local DW of "
+                        f"a peer write is never applied")
     sent = header_dwords(write) + [0] * (4 - len(header_dwords(write)))
     if decode_cause(cause) != (code, failed.name):
         problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {cause_text((code, failed.name))}")
@@ -376,7 +382,7 @@ async def peer_spad_round(env, code, failed, offset, value):
             problems.append(f"{what}: CONT_CAUSE {cause:#x} and CONT_HDR {[hex(d) for d in header]} for a peer write "
                             f"past the receive pipeline, which is not handled at ingress")
     if spad != 0:
-        problems.append(f"{what}: SPAD{SPAD} of side {failed.name} reads {spad:#x} after its function reset, "
+        problems.append(f"{what}: SPAD{PEER_SPAD} of side {failed.name} reads {spad:#x} after its function reset, "
                         f"expected 0 (an event of the destination leaves its registers unchanged)")
     env.log.info("%s: CONT_DROPPED %d, CONT_CAUSE %#x", what, dropped, cause)
     env.model.cont.settle_dropped(dropped)
@@ -387,12 +393,12 @@ async def peer_spad_round(env, code, failed, offset, value):
 @cocotb.test()
 @with_context
 async def test_peer_spad_toward_failed_side_each_event(dut):
-    """The bridge armed, the live host writes PEER_SPAD toward the other side, RX takes it in cycle T, and the
-    other side fails (link down of B, hot reset of A, FLR of B) so that T-4 to T+14 first samples the input.
+    """The bridge armed, the live host writes SPAD15 and PEER_SPAD0 toward the other side in one two-DW write, RX
+    takes it in cycle T, and the other side fails (link down of B, hot reset of A, FLR of B) so that T-4 to T+14 first samples the input.
     Taken while contained or still in the receive pipeline at the event, the write is handled at ingress:
     dropped, counted and recorded in CONT_HDR. Past the pipeline it is committed or dropped and counted without
-    a log, with one threshold over the offsets. The destination's scratchpad reads 0 after its reset at every
-    offset."""
+    a log, with one threshold over the offsets. The destination's scratchpad reads 0 after its reset, and the
+    writer's own SPAD15 keeps its value, at every offset."""
     env = await start(dut, "peer_spad_sweep_amaranth", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
     OpenRegisters(env, CONT_OFFSETS)
     await measure_leads(env)
@@ -835,5 +841,89 @@ async def test_first_write_around_reset_end(dut):
                              release + 1, cause)
                 await failed.host.bar0_write(REG_ERR_CAUSE, [ERR_VALID])
                 await failed.host.bar0_write(REG_CNT_REFUSED, [0])
+    await finish_contained(env)
+    assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
+
+
+# RECORD CLEAR WITH A WINDOW WRITE BEHIND IT
+HEADER_OFFSETS = tuple(range(12, -5, -1))
+HANDLED_BY = 2  # cycles after a TLP leaves the receive pipeline by which it has surely been handled at ingress
+
+
+async def header_round(env, code, failed, offset, number):
+    """While contained, the live host clears the record and sends a 64-byte window write right behind the clear.
+    The event input of failed is first sampled offset cycles after RX takes the clear's last beat."""
+    live = failed.peer
+    planned = f"{CODES[code]} of {failed.name}, CONT_CAUSE clear and a window write behind it from host {live.name}"
+    clear = posted_write_tlp(live, REG_CONT_CAUSE, [CONT_VALID])
+    address = live.host.bars[2] + place_offset(PLACE, 0x6_0000 + 0x100 * (number % 256))
+    window = live.host.memory_tlp(True, address)
+    window.set_addr_be_data(address, bytes(64))
+    _, sampled, _ = await place(env, [(live, clear), (live, window)], offset, failed, code)
+    actual = sampled - await taken(env, clear, planned)
+    await taken(env, window, planned)
+    acted = sampled + EVENT_LATENCY
+    what = f"{planned}, input sampled {actual:+d} from the clear's last beat, write's last beat {window.rx_end - acted:+d} " \
+           f"from the cycle the event is acted on"
+    await recover(env, failed)
+
+    problems = []
+    cause = (await bar0(live, REG_CONT_CAUSE))[0]
+    header = await bar0(live, REG_CONT_HDR0, 2) + await bar0(live, REG_CONT_HDR0 + 8, 2)
+    sent = header_dwords(window) + [0] * (4 - len(header_dwords(window)))
+    recorded = bool(cause & CONT_HAS_HEADER)
+    if recorded != any(header) or header not in (sent, [0] * 4):
+        problems.append(f"{what}: CONT_CAUSE {cause:#x} with CONT_HDR {[hex(d) for d in header]}, expected bit 30 "
+                        f"to show whether CONT_HDR holds the write's header {[hex(d) for d in sent]}")
+    if actual > -EVENT_LATENCY:
+        # the clear comes first, the event is recorded, and with it the first TLP handled at ingress from the
+        # cycle it is acted on (Ordering)
+        if decode_cause(cause) != (code, failed.name):
+            problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected {cause_text((code, failed.name))}")
+        if window.rx_end >= acted and not recorded:
+            problems.append(f"{what}: the write was received after the event was acted on, but CONT_HDR is empty")
+        if window.rx_end + PIPELINE_EXIT + HANDLED_BY < acted and recorded:
+            problems.append(f"{what}: CONT_HDR holds the write, handled at ingress before the event was acted on")
+    elif decode_cause(cause) is not None:
+        problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected empty, the clear coming after the event")
+    env.log.info("%s: CONT_CAUSE %#x", what, cause)
+    env.model.cont.settle_dropped((await bar0(live, REG_CONT_DROPPED))[0])
+    env.scoreboard.settle_dropped()
+    return actual, recorded, problems
+
+
+@cocotb.test()
+@with_context
+async def test_record_clear_with_ingress_write_behind(dut):
+    """Contained bridge. The live host writes CONT_CAUSE bit 31 and a 64-byte window write straight behind it, and
+    the other side fails (link down of B, FLR of A) with its input first sampled from four cycles before to twelve
+    after RX takes the clear. When the clear comes first, the new event is recorded, and CONT_HDR holds the write
+    exactly when it was handled at ingress from the cycle the event is acted on: always when it was received
+    after that cycle, never when it had left the receive pipeline well before it, with one threshold between.
+    Bit 30 always agrees with CONT_HDR."""
+    env = await start(dut, "record_header_behind_clear_ochre", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
+    OpenRegisters(env, CONT_OFFSETS)
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await recover(env, env.b, segments=True)
+    await measure_leads(env)
+    problems, placed = [], set()
+    number = 0
+    for code, failed in ((EVENT_LINK_DOWN, env.b), (EVENT_FLR, env.a)):
+        samples = []
+        for offset in HEADER_OFFSETS:
+            actual, recorded, found = await header_round(env, code, failed, offset, number)
+            number += 1
+            placed.add((code, actual))
+            problems += found
+            if actual > -EVENT_LATENCY:
+                samples.append((actual, recorded))
+        kept = [offset for offset, recorded in samples if recorded]
+        lost = [offset for offset, recorded in samples if not recorded]
+        if kept and lost and max(kept) > min(lost):
+            problems.append(f"{CODES[code]} of {failed.name}: CONT_HDR recorded at offsets {kept} and empty at {lost}, "
+                            f"not one threshold")
+        env.log.info("%s of %s: (offset, header recorded) %s", CODES[code], failed.name, samples)
+    wanted = {(code, offset) for code in (EVENT_LINK_DOWN, EVENT_FLR) for offset in HEADER_OFFSETS}
+    assert wanted <= placed, f"testbench: rounds {sorted(wanted - placed)} never placed"
     await finish_contained(env)
     assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
