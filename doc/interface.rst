@@ -762,7 +762,7 @@ On an egress stall of side X, TX X finishes the TLP on its port. If the beat on 
 
 The stall condition of side X is re-armed only after TX X takes a TLP header again, or after side X's link goes down. The end of the function reset that the stall started does not re-arm it, so a partner that stays stalled raises one event and not one after each function reset.
 
-The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.
+The event record is the first event's ``CONT_CAUSE`` and the header of the first TLP dropped or answered at ingress because of containment in ``CONT_HDR0`` to ``CONT_HDR3`` (DW 3 zero behind a 3 DW header). Writes dropped from the queues are counted but not logged. The record is kept until software writes 1 to ``CONT_CAUSE`` bit 31, which clears the cause and the header, and a later event is then recorded again. A header is recorded only while an event is, so a TLP handled at ingress while no event is recorded (after the global reset, or after a clear and before the next event) leaves ``CONT_HDR`` as it is. ``CONT_CAUSE`` bit 30 reads 1 when ``CONT_HDR`` holds a header.
 
 Re-arm
 ~~~~~~

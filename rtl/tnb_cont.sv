@@ -387,8 +387,8 @@ module tnb_cont
 
   // EVENT RECORD
   // A clear keeps the first event acted on after RX took it, with the first header from that
-  // event on. A clear and an event in one cycle leave the event recorded, because the clear comes
-  // first. Side A's event and header are taken before side B's.
+  // event on, and a header is taken only with an event. A clear and an event in one cycle leave
+  // the event recorded, because the clear comes first. Side A goes before side B.
   logic     record_clear;
   logic     cause_valid_r;
   logic     cause_valid_nxt;
@@ -424,7 +424,7 @@ module tnb_cont
       cause_code_nxt  = event_code;
     end
 
-    if (offer_valid && !hdr_valid_nxt) begin
+    if (offer_valid && !hdr_valid_nxt && cause_valid_nxt) begin
       hdr_valid_nxt = 1'b1;
       hdr_nxt       = offer_hdr;
     end
@@ -649,6 +649,9 @@ module tnb_cont
       hdr_valid_r && !record_clear |=> hdr_valid_r && $stable(
       hdr_r
   ));
+
+  a_hdr_with_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid_r |-> cause_valid_r);
 
   a_cause_code_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
