@@ -1258,8 +1258,10 @@ class Model:
             self.sides[name].function_reset()
             if codes[name] in (EVENT_LINK_DOWN, EVENT_HOT_RESET):
                 self.free_tags(name)
-        if len(codes) == 1:
-            self.msg.event(self.peer(next(iter(codes))))
+        # a live side that is itself still in function reset has its PBA held at reset, so nothing is raised
+        live = self.peer(next(iter(codes)))
+        if len(codes) == 1 and not self.cont.in_reset[live]:
+            self.msg.event(live)
 
     # REQUESTS BEHIND AN INITIATE FLR
     def segment_halves(self, side, item):

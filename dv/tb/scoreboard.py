@@ -114,6 +114,10 @@ class Scoreboard:
         if outcome.completion is not None:
             key = (int(outcome.completion.requester_id), outcome.completion.tag)
             self.completions[name].setdefault(key, deque()).append(outcome.completion)
+            stale = self.reads[name].get(key)
+            if stale is not None and stale.mode == "dropped":
+                # the host gave that read up at its side's event and has taken the tag again
+                del self.reads[name][key]
         for code in outcome.messages:
             self.messages_expected[name][code] += 1
 
