@@ -15,7 +15,7 @@ from tb.model import (
 from tb.msg_model import REG_DB_MASK, REG_PEER_DB_SET, REG_SPAD
 from tb.tlp_stream import TnbTlp, build_frame, frame_payload_beats, header_dwords
 from test_cont import (
-    BOUND, Traffic, answer_kind, bar0, check_dropped, check_record, clear_errors, clear_record, program_segments,
+    BOUND, Traffic, answer_kind, bar0, place_offset, check_dropped, check_record, clear_errors, clear_record, program_segments,
     reenumerate, set_all_ones, start, wait_answers,
 )
 from test_msg import Vectors, msix_control
@@ -277,8 +277,8 @@ class RawOffer:
             if self.start_edge is not None and cycle + 1 >= self.start_edge:
                 self.predict()
                 self.drive()
-            if self.grant_after is not None and cycle > self.grant_after and ctrl.np_grant.value.binstr == "1":
-                # the pulse the controller has just counted is spent on this TLP
+            if self.grant_after is not None and cycle > self.grant_after and ctrl.grants > 0:
+                # a grant the controller holds unused, or the pulse it has just counted, is spent on this TLP
                 ctrl.grants -= 1
                 self.predict()
                 self.drive()
@@ -946,3 +946,71 @@ async def test_link_down_held_while_other_host_reenumerates(dut):
     await idle_grants(env, env.b, "link B held down")
     await rearm_after(env, env.b, EVENT_LINK_DOWN, "link B held down")
     await finish(env, rules)
+
+
+# A CONFIGURATION REQUEST RIGHT AFTER AN FLR
+async def quiet_reset_round(env, rules, failed, code, first, delay, pieces, what):
+    """With no other traffic, a reset input of failed held for 100 cycles, then the TLP first() presented in the
+    cycle after the first grant sampled delay edges or more after the release. With pieces, four reads of the
+    other host have pieces outstanding at the far completer of failed, held there until RX has taken the TLP.
+    Its completion must come."""
+    live = failed.peer
+    await env.quiesce()
+    handles = []
+    if pieces:
+        failed.mem.pause()
+        mark = len(failed.mem.requests)
+        handles = [live.host.window_read(0, place_offset((0, 2), 0x4_0000 + 0x200 * number), 512)
+                   for number in range(4)]
+        await env.wait_for(lambda: len(failed.mem.requests) - mark >= 4, 4_000, f"{what}: pieces sent")
+    env.fail({failed: code})
+    await env.cycles(100)
+    await wait_answers(env, handles, 2 * BOUND, f"{what}: side {live.name} reads")
+    release = env.cycle + 1
+    env.recover(failed)
+    tlp = GRANTED_CLASSES[first](failed)
+    done = []
+    env.scoreboard.wait_completion(failed.name, tlp.requester_id, tlp.tag, done.append)
+    offer = RawOffer(rules, failed, tlp, what)
+    offer.after_grant(release - 1 + delay)
+    await offer.wait(GRANT_WAIT + delay)
+    failed.mem.resume()
+    await env.wait_for(lambda: done, 2_000, f"{what}: completion of the {first} taken at edge {offer.taken}, "
+                                            f"{offer.taken - release} edges after the release")
+    assert done[0] is not None, f"{what}: the {first} was given up"
+    await idle_grants(env, failed, what)
+    await rearm_after(env, failed, code, what)
+
+
+async def first_grant_sweep(dut, seed, code):
+    env, rules = await begin(dut, seed, watchdog=400_000)
+    problems = []
+    for first in ("configuration write", "configuration read", "BAR0 read"):
+        for failed in env.sides:
+            for delay, pieces in ((0, False), (0, True), (40, True)):
+                what = f"{NAMES[code]} of {failed.name}, {first} at the first grant from +{delay}" + \
+                    (" with far pieces held" if pieces else "")
+                env.log.info("round: %s", what)
+                try:
+                    await quiet_reset_round(env, rules, failed, code, first, delay, pieces, what)
+                except AssertionError as error:
+                    problems.append(str(error).split("; scoreboard")[0])
+                    env.log.error("%s", problems[-1])
+                    assert not problems, f"{len(problems)} round(s) failed: " + " | ".join(problems)
+    await finish(env, rules)
+
+
+@cocotb.test()
+@with_context
+async def test_request_at_first_grant_after_flr(dut):
+    """With the bridge otherwise idle, a configuration write, a configuration read and a BAR0 read of each host
+    are presented in the cycle after the first grant that follows an FLR of its side, without and with pieces of
+    the other host's reads outstanding at the far completer, and 40 cycles later. Each must be completed."""
+    await first_grant_sweep(dut, "edge_first_grant_tern", EVENT_FLR)
+
+
+@cocotb.test()
+@with_context
+async def test_request_at_first_grant_after_hot_reset(dut):
+    """The same after a hot reset of each side."""
+    await first_grant_sweep(dut, "edge_first_grant_skua", EVENT_HOT_RESET)
