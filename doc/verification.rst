@@ -172,6 +172,46 @@ A watcher samples ``o_rx_tready``, ``o_tx_tvalid`` and ``o_np_grant`` of both si
    * - ``test_segments_invalid_from_random_start``
      - out of the first reset from random state, every VALID bit of both tables on both sides reads clear, and writes to twelve unprogrammed segments per window are dropped and counted
 
+Reset edges (``test_reset_edges.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests assert each reset input, and ``i_rst_n``, in the middle of traffic and check the handshakes around the reset and the first TLP after it. Unless a row says otherwise, both hosts send window writes of up to 256 bytes and reads of 4 bytes to 4 KB (40 writes and 12 reads each), configuration reads, BAR0 reads and writes and doorbell rings, with TX backpressure of 0.3 and RX gaps of 0.2. The far completers answer in 64-byte completions shuffled across tags, and MSI-X is enabled on both sides with vectors 0, 1 and 31 programmed and doorbells 0 and 1 unmasked. Peer writes stop and drain before each event, and before an FLR the far completer of the failed side holds its completions through the reset, because the model cannot place either against the event.
+
+A watcher samples both sides at every edge and fails the test at its end if one of these rules is broken:
+
+- RX ``tready`` and the NP grant are low at every edge that, with the two edges before it, samples a reset input of the side asserted, and from the second to the 16th edge after TX takes the header of an Initiate FLR completion.
+- TX ``tvalid`` is low at every edge that, with the two edges before it, samples a link down or hot reset of the side.
+- While an FLR input is held, at most one TLP is first presented on that side's TX from the second edge after the input is first sampled, or two when ``tready`` was low at the first sampling edge or the next.
+
+The first TLP after a reset is driven on RX by the test itself, with the controller's source stopped, and each beat is held until ``tready`` takes it. A posted one (a one-DW BAR0 write of ``SPAD0``, a broadcast message with code 0x19, or a two-DW CplD with tag 0x15) is presented from the event on. A non-posted one (a one-DW BAR0 read of ``SPAD0``, a configuration read of Command, or a configuration write of Interrupt Line) is presented in the cycle after the first grant pulse sampled after the release. The model judges each. Once idle after a reset, the controller of every side that was reset must hold 32 unused grants. Except in the global reset tests, the failed side is then enumerated again, both hosts must read its event in ``CONT_CAUSE``, ``CONT_DROPPED`` is checked against the writes that went missing, and both hosts arm. Every test ends with 30 writes and 8 reads per host, every read answered with data, and the scoreboard and watcher checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_link_down_mid_traffic_quiet_ports_and_first_tlp``
+     - Six link downs alternating between A and B, each held 40 to 400 cycles at random and followed by a different one of the six first TLPs. For a posted first TLP the event comes while the failed RX is between TLPs. ``ALL_ONES`` is set on the live side of the fourth round. The live host's reads must be answered with data or with the synthesized response of its mode, those taken before the event within 1,000 cycles of it, and the first TLP must not be taken before the edge that samples the release.
+   * - ``test_hot_reset_mid_traffic_quiet_ports_and_first_tlp``
+     - the same six rounds with a hot reset, the first TLPs in another order
+   * - ``test_flr_mid_traffic_quiet_ports_and_first_tlp``
+     - the same six rounds with an FLR, then an FLR of each side raised while its RX is inside a TLP, whose remaining beats the controller keeps presenting through the reset, with no first TLP offered after it
+   * - ``test_initiate_flr_quiet_ports_and_first_tlp``
+     - Six rounds, three per side, each with a different first TLP. One host stops its own traffic, waits for its reads to be answered and its RX to be idle, and writes Initiate Function Level Reset while the other host keeps sending. The write must complete with SC. A posted first TLP is presented from the second edge after TX takes the header of that completion, and a non-posted one in the cycle after the first grant sampled after the 16th edge. The record must show code 4.
+   * - ``test_one_and_two_edge_pulses_of_each_input``
+     - The specification gives no minimum length for ``i_link_up``, ``i_hot_reset`` or ``i_flr``, so each is asserted in mid-traffic for one edge (link down of A, hot reset of B, FLR of A), two edges (link down of B, hot reset of A, FLR of B) and three (link down of B, FLR of A). Each pulse must give a full function reset, with Command reading 0 and the event recorded, the bridge must re-arm, and the live host's reads taken before the pulse must be answered within 1,000 cycles of it. The watcher's rules first apply at the third edge of a reset, so the one- and two-edge pulses are judged by their outcome only.
+   * - ``test_global_reset_short_pulses_mid_traffic``
+     - ``i_rst_n`` low for one edge, one edge again and two edges, each once both hosts have sent 12 window requests and an RX is inside a TLP, with traffic stopped at once. In the cycle of each release a completion, a message or a BAR0 write is presented on one RX, and a BAR0 read, a configuration write or a configuration read on the other in the cycle after its first grant. After enumeration both sides must read armed with no record. The watcher of ``test_reset.py`` must count four resets, the first one out of random state included, and at least 12 edges in reset, with no handshake output high.
+   * - ``test_global_reset_while_side_in_reset``
+     - An FLR of B in mid-traffic, held through a global reset of 1 to 6 edges that comes 30 to 120 cycles later, then a hot reset of A held the same way. The other side is enumerated alone and must read armed with no record and the held side in reset, and its 8 window writes and 4 reads toward the held side must be answered within 4,000 cycles. A BAR0 write is offered on the held RX 20 cycles before the input is released and must not be taken before the edge that samples the release. The held side is then enumerated.
+   * - ``test_link_down_held_while_other_host_reenumerates``
+     - Link B drops in mid-traffic with a BAR0 write offered on RX B, and stays down while A goes through a hot reset of 50 to 150 cycles, is enumerated again and sends 20 window writes and 8 reads with configuration, BAR0 and doorbell traffic. Every window read of A must get a CA, ``CONT_STATUS`` must show contained with B in reset, and the record must keep B's link down. Once B's link returns the write must not be taken before the edge that samples the return, and the bridge re-arms.
+   * - ``test_request_at_first_grant_after_flr``
+     - With no other traffic, an FLR of each side is held for 100 cycles, and a configuration write, a configuration read or a BAR0 read of that side's host is then presented in the cycle after a grant. Each class and side has three rounds: the first grant after the release, the same with pieces held, and the first grant 40 or more edges after the release with pieces held. With pieces, four 512-byte reads of the other host have pieces held at the far completer of the failed side until RX has taken the request, and those reads must be answered before the release. Each request must get its completion within 2,000 cycles of the far completer resuming, judged by the model.
+   * - ``test_request_at_first_grant_after_hot_reset``
+     - the same after a hot reset of each side
+
 Performance and flow control (``test_perf.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -920,6 +960,44 @@ Side A's Max_Read_Request_Size is 128 and side B's is 256, and the far host answ
      - the answer is cut, with every completion whose header was taken before the event finished. ``CONT_STATUS`` read from the live side shows the flush finished within 1,000 cycles of the event, ``CONT_CAUSE`` holds the FLR of X and the bridge re-arms. 64 reads of 512 bytes from host X, with every piece held by the far host, must then put exactly 128 pieces on 128 tags, and every read must get its data once the pieces are released
    * - ``test_requester_link_down_mid_answer``
      - the same with the link of side X going down, which cuts the completion on the port
+
+Containment timing sweeps (``test_cont_timing_sweep.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests sweep the cycle of an event against a register write, a peer write, an answer or an event of the other side. They run with no TX backpressure and no RX gaps unless a row says otherwise. Where a round places an event against a write, the test first measures on each side, as in ``test_cont_rearm.py``, how many cycles a two-beat BAR0 write takes from its queueing to the RX take of its last beat. It then queues the writes of a round so that RX takes the last beat in cycle T, and drives the event input so that edge T plus the offset first samples it. A write of the failed host that would be queued after its input changes is not sent. Every round is judged at the offset it reached, and the test fails if a planned offset was never reached. The input is released 80 or more cycles after it changes, and the failed side is enumerated again. Each test reports every wrong round and ends with both hosts armed and 10 writes and 4 reads per host checked against the model.
+
+The tests take an event as acted on at the second edge after the edge that first samples its input, and use the pipeline exits of the specification. A write is therefore taken before the event at offsets of -1 and above, and a BAR0 write, which has one payload beat and leaves the receive pipeline 4 cycles after its last beat, is still in the pipeline at the event at offsets of +2 and below. The model cannot place these races, so in all but two of the tests the scoreboard leaves the data of BAR0 reads of ``CONT_STATUS``, ``CONT_CAUSE``, ``CONT_DROPPED`` and ``CONT_HDR`` open and the test checks them itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_arm_and_cause_clear_around_link_down``
+     - The bridge is contained, a host writes ``CONT_CTRL.ARM`` and ``CONT_CAUSE`` bit 31 in one two-DW write, and the link of A or B drops. From the live host (offsets -4 to +8, with the failed host writing ARM in the same cycle where its input still allows it), a write taken before the event must leave the new event recorded and neither side armed, and a later one must leave the live side armed and the record empty. From the failed host (offsets +1 to +8), the write must be discarded at +2 and below, which leaves the record of the previous round, or the new event where the record was empty. Above +2 it must be applied before the event, so the new event is recorded, and neither side is left armed. In every round ``CONT_STATUS`` must show contained with no side in reset once the flush has finished (polled for 1,500 cycles), both hosts must read the same record with bit 30 clear, and ``CONT_HDR`` must read zero.
+   * - ``test_arm_and_cause_clear_around_hot_reset``, ``test_arm_and_cause_clear_around_flr``
+     - the same sweep with a hot reset and with an FLR
+   * - ``test_dropped_clear_by_live_host_around_link_down``
+     - The bridge is armed, three 64-byte window writes from the live host wait at the failed side's TX with its posted header credit at zero, and 40 cycles after RX takes them the live host writes 0 to ``CONT_DROPPED``, with a link down of A or B at offsets -4 to +8. Two writes dropped while contained before the first round leave an old count. None of the three writes may reach the failed TX. A clear taken before the event must leave ``CONT_DROPPED`` at exactly 3. After a later clear any count from 0 to 3 is accepted, because the specification gives no cycle by which the dropped writes are counted.
+   * - ``test_dropped_clear_by_failed_host_each_event``
+     - the same with the clear written by the host whose side fails, at offsets +1 to +8, for a link down of A, a hot reset of B and an FLR of A. Above +2 the clear has left the receive pipeline and comes first, so ``CONT_DROPPED`` must read 3. At +2 and below it is discarded, so it must read the old count plus 3.
+   * - ``test_peer_spad_toward_failed_side_each_event``
+     - The bridge is armed, the live host writes ``SPAD15`` and ``PEER_SPAD0`` in one two-DW write, and the other side fails (link down of B, hot reset of A, FLR of B) at offsets -4 to +14. At +2 and below the write is handled at ingress, so ``CONT_DROPPED`` must read exactly 1 and ``CONT_HDR`` must hold its header with bit 30 set. Above +2 the peer write is queued, and it may be applied or dropped and counted (``CONT_DROPPED`` 0 or 1), because the cycle in which a queued peer write is applied is not fixed at the ports. Bit 30 must then be clear and ``CONT_HDR`` zero, and one threshold must separate the offsets where it was dropped from those where it was applied. At every offset the record must show the event, the writer's ``SPAD15`` must keep its value and the failed side's ``SPAD0`` must read 0 after its reset.
+   * - ``test_peer_doorbell_from_failed_side_each_event``
+     - MSI-X is enabled on the live side with doorbell 6 unmasked and ``EVENT_VECTOR`` set to 11. The host of the other side rings doorbell 6 through ``PEER_DB_SET``, and its own side fails (link down of B, hot reset of A, FLR of B) at offsets +1 to +14. At +2 and below the doorbell must be discarded with the receive pipeline, with no ``DB_STATUS`` bit, no MSI-X write and no count. Above +2 it may be applied with exactly one MSI-X write and no count, or dropped and counted once, for the same reason as the scratchpad write, with one threshold over the offsets. Every round must give exactly one MSI-X write of ``EVENT_VECTOR`` on the live TX.
+   * - ``test_events_of_both_sides_close_together``
+     - MSI-X is enabled on both sides with ``EVENT_VECTOR`` set to 11. The input of B is first sampled from 16 cycles before to 16 after that of A (every even gap, and 1, 3 and 5 cycles either way), each event a link down, hot reset or FLR drawn at random, and both are released 80 cycles after the later one. Both hosts must read the event of the side sampled first in ``CONT_CAUSE`` (A's at gap 0) with bit 30 clear, and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. The side that fails first must get no MSI-X write of ``EVENT_VECTOR``, and the other none at gaps of 3 cycles or less. At larger gaps the other side may get one or none, because its vector is dropped by its own event unless it has started.
+   * - ``test_far_event_while_answer_half_sent``
+     - Host A or B in turn reads 4 KB through window 0, answered in 16 completions of 256 bytes (80 beats) with TX backpressure of 0.5 on the near TX. The far side gets a link down, hot reset or FLR once the near TX has taken 1, 2, 20, 40, 60 or 79 beats of the answer, 18 rounds in all. The answer has started, so the read must end with its real data, 4,096 bytes in 16 completions, and the scoreboard must find nothing else on either TX. A round in which the first completion's header came after the event fails as a testbench error.
+   * - ``test_requester_event_during_flush_of_far_event``
+     - TX backpressure is 0.2. Host A has six 512-byte reads waiting at B's far completer, whose latency is 3,000 cycles, when B's link drops or B goes through a hot reset, in turn, so each read is owed one CA. Side A then gets a link down, hot reset or FLR, its input first sampled 0 to 64 cycles after B's (18 gaps). The scoreboard judges every answer on TX A against A's event. ``CONT_CAUSE`` must hold B's event (A's at gap 0), and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. Both hosts then re-arm.
+   * - ``test_doorbell_behind_window_write_at_source_event``
+     - The host of one side sends a 256-byte window write toward the other side and rings doorbell 6 there behind it, and its own side fails (link down of A, hot reset of B, FLR of A) at offsets +1 to +24 from the doorbell's last beat. Offsets +1, 2, 3, 4, 6, 10, 16 and 24 run again with no posted header credit at the live TX until 6 cycles after the input changes. The window write may arrive once at most. A doorbell applied must give exactly one MSI-X write, after the window write on the live TX, and it must not be applied at +2 and below, without its window write, or in a round without credit, where the window write must not arrive either. ``CONT_DROPPED`` must count exactly the writes that had left the failed side's receive pipeline before the event and were lost (the window write leaves it 3 cycles after its last beat, the doorbell 4). ``EVENT_VECTOR`` must be sent once, and each event must reach both a round in which neither the data nor the doorbell arrives and one in which both do.
+   * - ``test_first_write_around_reset_end``
+     - A link down, hot reset or FLR of each side is held for 80 cycles, and the failed host presents a one-DW BAR0 write of ``RID_CTRL`` from three cycles before to four after the cycle in which the input returns. RX must take it only after the edge that samples the return. After re-enumeration ``ERR_CAUSE`` must show cause 4 (Memory Space Enable clear), ``ERR_HDR0`` the first DW of the write's header, and ``CNT_REFUSED`` 1.
+   * - ``test_record_clear_with_ingress_write_behind``
+     - The bridge stays contained throughout. The live host writes ``CONT_CAUSE`` bit 31 with a 64-byte window write right behind it, and the other side fails (link down of B, FLR of A) at offsets -4 to +12 from the clear's last beat. ``CONT_HDR`` must hold the write's header or zero, and bit 30 must show which. When the clear comes first (offset -1 and above), the record must show the new event. ``CONT_HDR`` must then hold the write if RX took its last beat at or after the edge the event is acted on, and must be zero if the write left the receive pipeline more than 2 cycles before that edge. Between the two either outcome is accepted, with one threshold over the offsets. When the clear comes later, the record must read empty.
 
 Design review findings
 ----------------------
