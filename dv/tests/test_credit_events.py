@@ -1,0 +1,477 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from tb.controller import CREDIT_CLASSES, CREDIT_WIDTH
+from tb.env import INITIATED_RESET_CYCLES
+from tb.model import (
+    CFG_DEVICE_CONTROL, COMPLETION_TYPES, DEVCTL_INITIATE_FLR, EVENT_FLR, EVENT_HOT_RESET, EVENT_INITIATE_FLR,
+    EVENT_LINK_DOWN, EVENT_STALL, MEMORY_WRITES, MESSAGE_TYPES, REG_STALL_TIMEOUT,
+)
+from tb.scoreboard import EVENT_LATENCY, PIECE_READS
+from test_cont import (
+    BOUND, PAGE, answer_kind, check_dropped, clear_record, place_offset, reenumerate, start, wait_answers,
+    with_context,
+)
+
+CYCLES_PER_US = 575
+STALL_US = 2
+HOLD_CYCLES = 24  # tready stays low this long after an event acted on
+ARRIVAL_LIMIT = 6_000
+ENUMERATION_LIMIT = 20_000
+PLACES = ((1, 1), (0, 2))  # window 1 segment 1 above 4 GB, window 0 segment 2 below it
+ROUND_PAGES = 32  # pages of one round, the first half for the traffic at the event and the rest for the check
+ROUND_SLOTS = 8  # rounds before the pages are used again, within a 1 MB segment of window 0
+EVENT_NAMES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: "FLR",
+               EVENT_INITIATE_FLR: "Initiate FLR", EVENT_STALL: "egress stall"}
+CLASS_KINDS = {"ph": MEMORY_WRITES, "pd": MEMORY_WRITES, "nph": PIECE_READS, "npd": PIECE_READS,
+               "cplh": COMPLETION_TYPES, "cpld": COMPLETION_TYPES}
+WIDE = {"ph": 32, "pd": 512, "nph": 32, "npd": 64, "cplh": 64, "cpld": 1024}
+
+
+# CREDIT WATCH
+def header_credits(dword):
+    """(header class, data class, data credits) of a TX header from its first DW."""
+    fmt, kind = dword >> 29 & 0x7, dword >> 24 & 0x1F
+    length = dword & 0x3FF or 1024
+    data = (4 * length + 15) // 16 if fmt & 0x2 else 0
+    if (fmt, kind) in MEMORY_WRITES or (fmt, kind) in MESSAGE_TYPES:
+        return "ph", "pd", data
+    if (fmt, kind) in COMPLETION_TYPES:
+        return "cplh", "cpld", data
+    return "nph", "npd", data
+
+
+class CreditWatch:
+    """Every header taken on each TX, checked against the limit and infinite inputs driven in that cycle, with
+    consumed counters of its own cleared by the global reset only. A header taken on a TX whose link then cuts
+    it counts as well, because the controller counts it as received."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.errors = []
+        self.consumed = {name: dict.fromkeys(CREDIT_CLASSES, 0) for name in "AB"}
+        self.inside = {"A": False, "B": False}
+        self.down = {"A": 0, "B": 0}  # edges the side's link has been down or in hot reset
+        self.headers = {"A": 0, "B": 0}
+        self.last_header = {"A": 0, "B": 0}  # cycle of the last header taken
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        edge = RisingEdge(self.dut.i_clk)
+        while True:
+            await edge
+            if self.dut.i_rst_n.value.binstr != "1":
+                for name in "AB":
+                    self.consumed[name] = dict.fromkeys(CREDIT_CLASSES, 0)
+                    self.inside[name] = False
+                continue
+            for name in "AB":
+                self.sample(name)
+
+    def sample(self, name):
+        prefix = name.lower()
+        dut = self.dut
+        link = getattr(dut, f"i_{prefix}_link_up").value.binstr == "1"
+        hot = getattr(dut, f"i_{prefix}_hot_reset").value.binstr == "1"
+        self.down[name] = 0 if link and not hot else self.down[name] + 1
+        if self.down[name] > EVENT_LATENCY + 1:
+            self.inside[name] = False  # the TLP in flight was cut
+        valid = getattr(dut, f"o_{prefix}_tx_tvalid").value.binstr == "1"
+        ready = getattr(dut, f"i_{prefix}_tx_tready").value.binstr == "1"
+        if not (valid and ready):
+            return
+        last = getattr(dut, f"o_{prefix}_tx_tlast").value.binstr == "1"
+        if not self.inside[name]:
+            self.header(name, getattr(dut, f"o_{prefix}_tx_tdata").value.integer & 0xFFFFFFFF)
+        self.inside[name] = not last
+
+    def header(self, name, dword):
+        cycle = self.env.cycle
+        self.headers[name] += 1
+        self.last_header[name] = cycle
+        prefix = name.lower()
+        header_class, data_class, data = header_credits(dword)
+        for kind, needed in ((header_class, 1), (data_class, data)):
+            if not needed:
+                continue
+            width = CREDIT_WIDTH[kind]
+            consumed = (self.consumed[name][kind] + needed) % (1 << width)
+            infinite = getattr(self.dut, f"i_{prefix}_fc_{kind}_infinite").value.binstr == "1"
+            limit = getattr(self.dut, f"i_{prefix}_fc_{kind}_limit").value.integer
+            if not infinite and (limit - consumed) % (1 << width) > 1 << (width - 1):
+                self.errors.append(f"TX {name} cycle {cycle}: header {dword:08x} needs {needed} {kind} credit(s), "
+                                   f"limit {limit} consumed before it {self.consumed[name][kind]}")
+            self.consumed[name][kind] = consumed
+
+    def check(self, what):
+        assert not self.errors, f"{what}: {len(self.errors)} TLP(s) beyond the credit limits, first: {self.errors[0]}"
+
+
+def free_credits(side):
+    ctrl = side.ctrl
+    return ", ".join(f"{kind} {(ctrl.limit[kind] - ctrl.consumed[kind]) % (1 << CREDIT_WIDTH[kind])}"
+                     for kind in CREDIT_CLASSES if not ctrl.infinite[kind])
+
+
+# TX HOLDS
+def release_tx(side):
+    side.ctrl.sink.pause = False
+
+
+def hold_now(side):
+    side.ctrl.sink.pause = True
+    side.ctrl.tx_bus.tready.value = 0
+
+
+async def hold_on_header(env, side, kinds, what, limit=ARRIVAL_LIMIT):
+    """Drop tready at the end of a TLP, then wait until a header of the class waits on the port behind it."""
+    ctrl = side.ctrl
+    bus = ctrl.tx_bus
+    edge = RisingEdge(ctrl.clock)
+    for _ in range(limit):
+        await edge
+        if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
+            hold_now(side)
+            break
+    else:
+        raise AssertionError(f"{what}: no TLP ended on TX {side.name} within {limit} cycles")
+    for _ in range(limit):
+        await edge
+        if bus.tvalid.value.binstr == "1":
+            dword = bus.tdata.value.integer & 0xFFFFFFFF
+            kind = (dword >> 29 & 0x7, dword >> 24 & 0x1F)
+            if kind in kinds:
+                return
+            # another class came first: let it go and wait for the next end of a TLP
+            release_tx(side)
+            return await hold_on_header(env, side, kinds, what, limit)
+    raise AssertionError(f"{what}: no header presented on TX {side.name} within {limit} cycles")
+
+
+async def hold_after_header(env, side, kinds, what, limit=ARRIVAL_LIMIT):
+    """Drop tready right after TX takes the header of a TLP of the class with payload, so its payload waits."""
+    ctrl = side.ctrl
+    bus = ctrl.tx_bus
+    edge = RisingEdge(ctrl.clock)
+    inside = bool(ctrl.tx_beats)
+    for _ in range(limit):
+        await edge
+        if bus.tvalid.value.binstr != "1" or bus.tready.value.binstr != "1":
+            continue
+        last = bus.tlast.value.binstr == "1"
+        if not inside and not last:
+            dword = bus.tdata.value.integer & 0xFFFFFFFF
+            if (dword >> 29 & 0x7, dword >> 24 & 0x1F) in kinds:
+                hold_now(side)
+                return
+        inside = not last
+    raise AssertionError(f"{what}: no header with payload of the class taken on TX {side.name} within {limit} cycles")
+
+
+# TRAFFIC OF ONE CLASS
+class ClassTraffic:
+    """Paced TLPs of one credit class toward the narrow TX until stopped: window writes from the other host for
+    posted, window reads of the other host for non-posted (pieces), window reads of the narrow side's own host
+    for completions (answers). Sizes fit a window of two data credits when the data class is narrow."""
+
+    def __init__(self, env, narrow, kind, round_number, small, count=200, gap=(3, 10)):
+        self.env = env
+        self.narrow = narrow
+        self.kind = kind
+        self.small = small
+        self.count = count
+        self.gap = gap
+        self.base = round_number % ROUND_SLOTS * ROUND_PAGES * PAGE
+        self.handles = []
+        self.sent = 0
+        self.stop = False
+        self.task = cocotb.start_soon(self.run())
+
+    @property
+    def host_side(self):
+        return self.narrow if self.kind.startswith("cpl") else self.narrow.peer
+
+    def size(self):
+        rng = self.env.rng
+        if self.small:
+            return 4 * rng.randint(1, 8)
+        return rng.choice((4, 64, 128, 200, 256)) if self.kind.startswith("p") else rng.choice((4, 64, 256, 512))
+
+    async def run(self):
+        rng = self.env.rng
+        side = self.host_side
+        host = side.host
+        for number in range(self.count):
+            if self.stop or self.env.failed[side.name] or self.env.failed[side.peer.name]:
+                return
+            place = PLACES[number % len(PLACES)]
+            size = self.size()
+            offset = place_offset(place, self.base + PAGE * (number % (ROUND_PAGES // 2)) + 4 * rng.randrange(16))
+            if self.kind.startswith("p"):
+                host.window_write(place[0], offset, bytes(rng.getrandbits(8) for _ in range(size)))
+            else:
+                self.handles.append(host.window_read(place[0], offset, size))
+            self.sent += 1
+            await self.env.cycles(rng.randint(*self.gap))
+
+    async def done(self):
+        self.stop = True
+        await self.task
+
+
+# ONE ROUND
+class Round:
+    """One event of the narrow side at one moment of its class's traffic, then re-enumeration, re-arm and a check
+    that every class flows on both TXs."""
+
+    def __init__(self, env, watch, narrow, kind, number, small):
+        self.env = env
+        self.watch = watch
+        self.narrow = narrow
+        self.live = narrow.peer
+        self.kind = kind
+        self.number = number
+        self.small = small
+        self.kinds = CLASS_KINDS[kind]
+
+    async def run(self, code, moment, delay=0):
+        env = self.env
+        narrow = self.narrow
+        what = (f"round {self.number}: {self.kind} window on TX {narrow.name}, {EVENT_NAMES[code]} of side "
+                f"{narrow.name} with {moment}" + (f" (event {delay} cycles after the credit return)"
+                                                  if moment == "granted" else ""))
+        env.log.info("%s", what)
+        narrow.ctrl.tx_pause(0)
+        if code == EVENT_STALL:
+            await narrow.host.bar0_write(REG_STALL_TIMEOUT, [STALL_US])
+            await env.quiesce()
+        traffic = ClassTraffic(env, narrow, self.kind, self.number, self.small)
+        await env.wait_for(lambda: traffic.sent >= 4, ARRIVAL_LIMIT, f"{what}: first TLPs of the class")
+
+        if code == EVENT_STALL:
+            await self.stall(traffic, moment, what)
+        elif code == EVENT_INITIATE_FLR:
+            await self.initiate_flr(traffic, moment, delay, what)
+        else:
+            await self.input_event(traffic, code, moment, delay, what)
+
+        await self.recover(code, what)
+        await self.flows(what)
+        self.watch.check(what)
+
+    # MOMENTS
+    async def reach(self, traffic, moment, what):
+        """Bring the narrow TX to the moment; for granted, hold every credit return so the class runs dry."""
+        env = self.env
+        narrow = self.narrow
+        if moment == "port":
+            await hold_on_header(env, narrow, self.kinds, what)
+        elif moment == "payload":
+            await hold_after_header(env, narrow, self.kinds, what)
+        elif moment == "granted":
+            narrow.ctrl.hold_credits()
+            await env.cycles(150)
+        elif moment == "idle":
+            await traffic.done()
+            await env.quiesce()
+        else:
+            raise ValueError(moment)
+
+    async def input_event(self, traffic, code, moment, delay, what):
+        env = self.env
+        narrow = self.narrow
+        await self.reach(traffic, moment, what)
+        traffic.stop = True
+        if moment == "granted":
+            narrow.ctrl.release_credits()
+            await env.cycles(delay)
+        event = env.cycle + 1
+        env.fail({narrow: code})
+        await env.cycles(EVENT_LATENCY + HOLD_CYCLES)
+        release_tx(narrow)
+        await traffic.task
+        await self.live_answered(traffic, what, event)
+        await env.cycles(200)
+        env.recover(narrow)
+
+    async def initiate_flr(self, traffic, moment, delay, what):
+        """Host of the narrow side writes Initiate FLR with the moment set up; its completion starts the reset."""
+        env = self.env
+        narrow = self.narrow
+        await self.reach(traffic, moment, what)
+        await traffic.done()
+        await env.wait_for(lambda: narrow.ctrl.rx_idle() and self.live.ctrl.rx_idle(), ARRIVAL_LIMIT,
+                           f"{what}: both RX drained before the Initiate FLR write")
+        control = narrow.state.device_control | DEVCTL_INITIATE_FLR
+        write = cocotb.start_soon(narrow.host.cfg_write(CFG_DEVICE_CONTROL, control))
+        await env.cycles(HOLD_CYCLES)
+        if moment == "granted":
+            narrow.ctrl.release_credits()
+        release_tx(narrow)
+        await env.wait_for(write.done, ARRIVAL_LIMIT, f"{what}: completion of the Initiate FLR write")
+        completion = write.result()
+        assert completion.status == 0, f"{what}: Initiate FLR write completed with status {completion.status}"
+        await self.live_answered(traffic, what, completion.offered)
+        await env.cycles(INITIATED_RESET_CYCLES + 100)
+
+    async def stall(self, traffic, moment, what):
+        """The narrow TX held on the port, in a payload, or starved of credit until the stall event."""
+        env = self.env
+        narrow = self.narrow
+        if moment == "starved":
+            narrow.ctrl.hold_credits()
+            await env.cycles(150)
+        else:
+            await self.reach(traffic, moment, what)
+        await traffic.done()
+        await env.wait_for(lambda: self.live.ctrl.rx_idle(), ARRIVAL_LIMIT, f"{what}: RX {self.live.name} drained")
+        await env.cycles(60)
+        stalled_from = self.watch.last_header[narrow.name]
+        earliest = stalled_from + STALL_US * CYCLES_PER_US
+        latest = earliest + CYCLES_PER_US
+        assert env.cycle < earliest - 50, \
+            f"{what}: stimulus: TX {narrow.name} quiet from cycle {stalled_from}, too late to place the stall event"
+        await env.cycles(earliest - env.cycle)
+        assert self.watch.last_header[narrow.name] == stalled_from, \
+            f"{what}: stimulus: TX {narrow.name} took a header in cycle {self.watch.last_header[narrow.name]}"
+        follow = 1 if moment == "starved" else env.held_port(narrow)[1]
+        env.stall_event(narrow, latest, follow=follow)
+        env.model.cont.pending = True
+        await env.cycles(latest - env.cycle + 1)
+        env.model.now = env.cycle
+        env.model.cont.pending = False
+        env.model.cont.unannounced_reset()
+        await env.cycles(HOLD_CYCLES)
+        if moment == "starved":
+            narrow.ctrl.release_credits()
+        release_tx(narrow)
+        await self.live_answered(traffic, what, latest)
+        await env.cycles(200)
+
+    async def live_answered(self, traffic, what, event):
+        """The live host's reads of the round are all answered, those outstanding at the event within the bound."""
+        env = self.env
+        if traffic.host_side is not self.live:
+            return
+        await wait_answers(env, traffic.handles, 2 * BOUND, f"{what}: reads of host {self.live.name}")
+        outstanding = [handle for handle in traffic.handles if getattr(handle.request, "rx_cycle", event) < event]
+        late = [handle for handle in outstanding
+                if max(completion.offered for completion in handle.completions) > event + BOUND]
+        assert not late, (f"{what}: {len(late)} of {len(outstanding)} read(s) of host {self.live.name} outstanding "
+                          f"at the event in cycle {event} answered more than {BOUND} cycles after it")
+
+    # RECOVERY AND FLOW
+    async def recover(self, code, what):
+        env = self.env
+        narrow = self.narrow
+        narrow.ctrl.release_credits()
+        task = cocotb.start_soon(reenumerate(env, narrow))
+        try:
+            await env.wait_for(task.done, ENUMERATION_LIMIT,
+                               f"{what}: answers to the configuration requests that enumerate side {narrow.name} again")
+        except AssertionError as error:
+            raise AssertionError(f"{error}, with {free_credits(narrow)} credits free on TX {narrow.name}") from None
+        await check_dropped(env, self.live, what)
+        await clear_record(env)
+        await env.rearm()
+
+    async def flows(self, what):
+        """Writes and reads both ways after re-arm, each one delivered or answered with data."""
+        env = self.env
+        rng = env.rng
+        base = (self.number % ROUND_SLOTS * ROUND_PAGES + ROUND_PAGES // 2) * PAGE
+        handles = []
+        for number in range(6):
+            for side in env.sides:
+                narrow_bound = side.peer is self.narrow and self.kind in ("pd",)
+                size = 4 * rng.randint(1, 8) if narrow_bound else rng.choice((4, 64, 256))
+                place = PLACES[number % 2]
+                side.host.window_write(place[0], place_offset(place, base + PAGE * number),
+                                       bytes(rng.getrandbits(8) for _ in range(size)))
+                small = side is self.narrow and self.kind == "cpld"
+                size = 4 * rng.randint(1, 8) if small else rng.choice((4, 64, 512))
+                handles.append(side.host.window_read(place[0], place_offset(place, base + PAGE * (number + 6)), size))
+            await env.cycles(rng.randint(4, 12))
+        try:
+            await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm")
+        except AssertionError as error:
+            raise AssertionError(f"{error}, with {free_credits(env.a)} free on TX A and {free_credits(env.b)} on "
+                                 f"TX B") from None
+        kinds = {answer_kind(handle) for handle in handles}
+        assert kinds == {"data"}, f"{what}: reads after re-arm answered {kinds}"
+        await env.quiesce(ARRIVAL_LIMIT)
+        env.check()
+
+
+async def class_rounds(dut, seed, narrow_name, kind, window, rounds, small=False, extra=None):
+    """Every credit class checked on both TXs, one class narrowed to window on TX narrow_name, then the rounds."""
+    credits = {name: dict(WIDE, infinite=False) for name in "AB"}
+    credits[narrow_name][kind] = window
+    for name, limits in (extra or {}).items():
+        credits[name].update(limits)
+    env = await start(dut, seed, watchdog=2_000_000, tx_pause=0.0, credits=credits)
+    watch = CreditWatch(env)
+    narrow = env.side(narrow_name)
+    for number, (code, moment, delay) in enumerate(rounds, start=1):
+        await Round(env, watch, narrow, kind, number, small).run(code, moment, delay)
+    env.log.info("credit watch: %d headers on TX A, %d on TX B", watch.headers["A"], watch.headers["B"])
+    watch.check("end of the rounds")
+
+
+# Each event at each moment it has: a header waiting on the port, a payload held behind a taken header, a TLP
+# let through just before the event, and nothing in flight. A stall needs a TLP waiting, so its moments are the
+# held port, the held payload and credit starvation.
+ROUNDS_WITH_PAYLOAD = (
+    (EVENT_LINK_DOWN, "port", 0), (EVENT_HOT_RESET, "payload", 0), (EVENT_FLR, "granted", 1),
+    (EVENT_INITIATE_FLR, "port", 0), (EVENT_STALL, "port", 0), (EVENT_LINK_DOWN, "granted", 0),
+    (EVENT_HOT_RESET, "idle", 0), (EVENT_FLR, "payload", 0), (EVENT_STALL, "starved", 0),
+    (EVENT_INITIATE_FLR, "granted", 0), (EVENT_LINK_DOWN, "payload", 0), (EVENT_HOT_RESET, "granted", 3),
+    (EVENT_FLR, "port", 0), (EVENT_STALL, "payload", 0), (EVENT_INITIATE_FLR, "idle", 0),
+)
+ROUNDS_WITHOUT_PAYLOAD = tuple((code, "port" if moment == "payload" else moment, delay)
+                               for code, moment, delay in ROUNDS_WITH_PAYLOAD)
+
+
+@cocotb.test()
+@with_context
+async def test_posted_header_window_one_each_event(dut):
+    """One posted header credit on TX B, writes from host A, every event of side B at each moment."""
+    await class_rounds(dut, "posted_header_lapis", "B", "ph", 1, ROUNDS_WITH_PAYLOAD)
+
+
+@cocotb.test()
+@with_context
+async def test_posted_data_window_two_each_event(dut):
+    """Two posted data credits on TX A, writes of 1 to 8 DWs from host B, every event of side A at each moment."""
+    await class_rounds(dut, "posted_data_heron", "A", "pd", 2, ROUNDS_WITH_PAYLOAD, small=True)
+
+
+@cocotb.test()
+@with_context
+async def test_np_header_window_one_each_event(dut):
+    """One non-posted header credit on TX A, pieces of host B's reads, every event of side A at each moment."""
+    await class_rounds(dut, "np_header_quartz", "A", "nph", 1, ROUNDS_WITHOUT_PAYLOAD)
+
+
+@cocotb.test()
+@with_context
+async def test_np_data_window_zero_each_event(dut):
+    """No non-posted data credit and two header credits on TX B. Pieces carry no data, so they need none
+    (Flow control), and they keep flowing through every event of side B."""
+    await class_rounds(dut, "np_data_marten", "B", "npd", 0, ROUNDS_WITHOUT_PAYLOAD, extra={"B": {"nph": 2}})
+
+
+@cocotb.test()
+@with_context
+async def test_completion_header_window_one_each_event(dut):
+    """One completion header credit on TX B, answers to host B's reads, every event of side B at each moment."""
+    await class_rounds(dut, "cpl_header_walrus", "B", "cplh", 1, ROUNDS_WITH_PAYLOAD)
+
+
+@cocotb.test()
+@with_context
+async def test_completion_data_window_two_each_event(dut):
+    """Two completion data credits on TX A, answers to host A's reads of 1 to 8 DWs, every event of side A at each
+    moment."""
+    await class_rounds(dut, "cpl_data_ibis", "A", "cpld", 2, ROUNDS_WITH_PAYLOAD, small=True)
