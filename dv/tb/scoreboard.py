@@ -115,8 +115,8 @@ class Scoreboard:
             key = (int(outcome.completion.requester_id), outcome.completion.tag)
             self.completions[name].setdefault(key, deque()).append(outcome.completion)
             stale = self.reads[name].get(key)
-            if stale is not None and stale.mode == "dropped":
-                # the host gave that read up at its side's event and has taken the tag again
+            if stale is not None and (stale.mode == "dropped" or stale not in self.open_reads):
+                # The host took the tag of a read that was answered or dropped at an event again
                 del self.reads[name][key]
         for code in outcome.messages:
             self.messages_expected[name][code] += 1
@@ -573,7 +573,8 @@ class Scoreboard:
             record.mode = None
             if mode == "dropped":
                 self.check_answer_total(name, record, tlp, cycle)
-                real.popleft()
+                # the answer has started, which frees the tag of its first piece
+                self.answer_progress(name, record.read, real.popleft(), getattr(tlp, "offered", cycle), cycle)
                 self.matched["completion"] += 1
                 if not real:
                     del self.completions[name][record.read.key]
