@@ -3,6 +3,7 @@ from cocotb.triggers import RisingEdge
 
 from tb.controller import CREDIT_CLASSES, CREDIT_WIDTH
 from tb.env import INITIATED_RESET_CYCLES
+from tb.memory import Answer
 from tb.model import (
     CFG_DEVICE_CONTROL, COMPLETION_TYPES, DEVCTL_INITIATE_FLR, EVENT_FLR, EVENT_HOT_RESET, EVENT_INITIATE_FLR,
     EVENT_LINK_DOWN, EVENT_STALL, MEMORY_WRITES, MESSAGE_TYPES, REG_STALL_TIMEOUT,
@@ -44,13 +45,14 @@ def header_credits(dword):
 class CreditWatch:
     """Every header taken on each TX, checked against the limit and infinite inputs driven in that cycle, with
     consumed counters of its own cleared by the global reset only. A header taken on a TX whose link then cuts
-    it counts as well, because the controller counts it as received."""
+    it counts as well, because the controller counts it as received. Started after the enumeration, it takes the
+    credits of the headers taken so far from the controller models."""
 
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
         self.errors = []
-        self.consumed = {name: dict.fromkeys(CREDIT_CLASSES, 0) for name in "AB"}
+        self.consumed = {side.name: dict(side.ctrl.consumed) for side in env.sides}
         self.inside = {"A": False, "B": False}
         self.down = {"A": 0, "B": 0}  # edges the side's link has been down or in hot reset
         self.headers = {"A": 0, "B": 0}
@@ -106,6 +108,10 @@ class CreditWatch:
 
     def check(self, what):
         assert not self.errors, f"{what}: {len(self.errors)} TLP(s) beyond the credit limits, first: {self.errors[0]}"
+        for side in self.env.sides:
+            assert self.consumed[side.name] == side.ctrl.consumed, \
+                (f"{what}: credits of the headers taken on TX {side.name} counted as {self.consumed[side.name]} "
+                 f"by the watch and {side.ctrl.consumed} by the controller model")
 
 
 def free_credits(side):
@@ -475,3 +481,246 @@ async def test_completion_data_window_two_each_event(dut):
     """Two completion data credits on TX A, answers to host A's reads of 1 to 8 DWs, every event of side A at each
     moment."""
     await class_rounds(dut, "cpl_data_ibis", "A", "cpld", 2, ROUNDS_WITH_PAYLOAD, small=True)
+
+
+# STARVED CLASSES
+def window_writes(env, source, count, base, sizes=(64, 128, 256)):
+    """Window writes from host source, one page each, all queued at once."""
+    rng = env.rng
+    for number in range(count):
+        place = PLACES[number % 2]
+        source.host.window_write(place[0], place_offset(place, base + PAGE * number),
+                                 bytes(rng.getrandbits(8) for _ in range(rng.choice(sizes))))
+
+
+def window_reads(env, source, count, base, size=512, **fields):
+    return [source.host.window_read(PLACES[number % 2][0], place_offset(PLACES[number % 2], base + PAGE * number),
+                                    size, **fields) for number in range(count)]
+
+
+def writes_taken(side, mark):
+    return sum(tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES for _, tlp in side.ctrl.tx_log[mark:])
+
+
+def pieces_taken(side, mark):
+    return sum(tlp is not None and (tlp.fmt, tlp.type) in PIECE_READS for _, tlp in side.ctrl.tx_log[mark:])
+
+
+@cocotb.test()
+@with_context
+async def test_writes_drain_with_zero_posted_while_reads_wait(dut):
+    """TX B starts with no posted and no non-posted header credit. Host A sends 12 reads and then 24 writes toward
+    B, and host B reads A's memory, so its answers wait behind the writes. Posted credit returns with non-posted
+    still at zero: every write leaves on TX B and no piece does (Ordering, posted writes pass reads and
+    completions that wait for credit), and the answers follow. Then non-posted credit returns and every read is
+    answered with data."""
+    env = await start(dut, "zero_posted_osprey", watchdog=400_000, tx_pause=0.0,
+                      credits={name: dict(WIDE, infinite=False, **({"ph": 0, "nph": 0} if name == "B" else {}))
+                               for name in "AB"})
+    watch = CreditWatch(env)
+    what = "posted and non-posted header credit zero on TX B"
+    mark = len(env.b.ctrl.tx_log)
+    far_reads = window_reads(env, env.a, 12, 0)
+    await env.cycles(40)
+    window_writes(env, env.a, 24, 16 * PAGE)
+    own_reads = window_reads(env, env.b, 6, 48 * PAGE, size=256)
+    await env.wait_for(lambda: env.a.ctrl.rx_idle() and env.b.ctrl.rx_idle(), ARRIVAL_LIMIT, f"{what}: both RX drained")
+    await env.cycles(1_000)
+    assert writes_taken(env.b, mark) == 0 and pieces_taken(env.b, mark) == 0, \
+        f"{what}: {writes_taken(env.b, mark)} write(s) and {pieces_taken(env.b, mark)} piece(s) left TX B with no credit"
+    assert not any(handle.completions for handle in own_reads), f"{what}: an answer passed the writes it waits for"
+
+    env.b.ctrl.set_credits(ph=2)
+    await env.wait_for(lambda: writes_taken(env.b, mark) >= 24, ARRIVAL_LIMIT,
+                       f"{what}: 24 writes on TX B after two posted header credits came back")
+    await wait_answers(env, own_reads, ARRIVAL_LIMIT, f"{what}: host B's reads behind the writes")
+    assert pieces_taken(env.b, mark) == 0, f"{what}: a piece left TX B with no non-posted credit"
+    assert not any(handle.completions for handle in far_reads), f"{what}: host A's read answered with no piece sent"
+
+    env.b.ctrl.set_credits(nph=1)
+    await wait_answers(env, far_reads, ARRIVAL_LIMIT, f"{what}: host A's reads once one non-posted credit came back")
+    kinds = {answer_kind(handle) for handle in far_reads + own_reads}
+    assert kinds == {"data"}, f"{what}: reads answered {kinds}"
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+@cocotb.test()
+@with_context
+async def test_credits_in_one_large_step_after_long_stall(dut):
+    """Host A writes and reads toward B and host B reads A's memory while the far side of TX B returns no credit
+    for 10,000 cycles. Then every class of TX B gets a window of half its counter range (2,048 header credits,
+    32,768 data credits) in one cycle, the largest that the rule of Flow control admits. Everything drains with
+    no TLP beyond the limits, and the traffic goes on with that window."""
+    env = await start(dut, "large_step_kestrel", watchdog=600_000, tx_pause=0.0,
+                      credits={name: dict(WIDE, infinite=False) for name in "AB"})
+    watch = CreditWatch(env)
+    what = "TX B credit held for 10,000 cycles, then half the counter range"
+    ctrl = env.b.ctrl
+    ctrl.hold_credits()
+    window_writes(env, env.a, 40, 0, sizes=(4, 64, 256))
+    far_reads = window_reads(env, env.a, 40, 40 * PAGE)
+    own_reads = window_reads(env, env.b, 24, 96 * PAGE, size=1024)
+    await env.cycles(10_000)
+    stuck = ctrl.tx_log[-1][0] if ctrl.tx_log else 0
+    assert env.cycle - stuck > 5_000, f"{what}: stimulus: TX B still took TLPs in cycle {stuck}"
+
+    ctrl.held = False
+    ctrl.held_returns = []
+    ctrl.set_credits(ph=2048, pd=32768, nph=2048, npd=32768, cplh=2048, cpld=32768)
+    await wait_answers(env, far_reads + own_reads, ARRIVAL_LIMIT, f"{what}: reads once the credit came back")
+    kinds = {answer_kind(handle) for handle in far_reads + own_reads}
+    assert kinds == {"data"}, f"{what}: reads answered {kinds}"
+    window_writes(env, env.a, 40, 128 * PAGE, sizes=(4, 256))
+    more = window_reads(env, env.b, 16, 168 * PAGE, size=1024) + window_reads(env, env.a, 16, 192 * PAGE)
+    await wait_answers(env, more, ARRIVAL_LIMIT, f"{what}: reads with the wide window")
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+STARVED_WINDOW = 2  # header credits of each class in the test of an event while the other TX is starved
+
+
+async def other_side_round(env, watch, starved, code, number):
+    """The far side of TX starved returns no credit, its header windows are used up, and traffic of every class
+    from both hosts waits for it. Then an event of the other side, the credit comes back, the failed side is
+    enumerated again, and both arm."""
+    failed = starved.peer
+    what = f"round {number}: TX {starved.name} starved, {EVENT_NAMES[code]} of side {failed.name}"
+    env.log.info("%s", what)
+    base = number % ROUND_SLOTS * ROUND_PAGES * PAGE
+    ctrl = starved.ctrl
+    ctrl.hold_credits()
+    mark = len(ctrl.tx_log)
+    window_writes(env, failed, STARVED_WINDOW, base + 16 * PAGE, sizes=(64,))
+    filler = (window_reads(env, failed, STARVED_WINDOW, base + 18 * PAGE, size=64)
+              + window_reads(env, starved, STARVED_WINDOW, base + 20 * PAGE, size=64))
+    await wait_answers(env, filler, ARRIVAL_LIMIT, f"{what}: reads that use up the header windows of TX {starved.name}")
+    await env.wait_for(lambda: writes_taken(starved, mark) >= STARVED_WINDOW, ARRIVAL_LIMIT,
+                       f"{what}: writes that use up the posted header window of TX {starved.name}")
+    window_writes(env, failed, 8, base)
+    far_reads = window_reads(env, failed, 4, base + 8 * PAGE, size=256)
+    own_reads = window_reads(env, starved, 4, base + 12 * PAGE, size=256)
+    await env.wait_for(lambda: env.a.ctrl.rx_idle() and env.b.ctrl.rx_idle() and not failed.mem.jobs,
+                       ARRIVAL_LIMIT, f"{what}: both RX drained")
+    await env.cycles(300)
+    if code == EVENT_INITIATE_FLR:
+        control = failed.state.device_control | DEVCTL_INITIATE_FLR
+        completion = await failed.host.cfg_write(CFG_DEVICE_CONTROL, control)
+        assert completion.status == 0, f"{what}: Initiate FLR write completed with status {completion.status}"
+        await env.cycles(INITIATED_RESET_CYCLES + 100)
+    else:
+        env.fail({failed: code})
+        await env.cycles(300)
+        env.recover(failed)
+    assert not any(handle.completions for handle in own_reads), \
+        f"{what}: host {starved.name}'s read answered on TX {starved.name} with no credit"
+    released = env.cycle
+    ctrl.release_credits()
+    await wait_answers(env, own_reads, 2 * BOUND,
+                       f"{what}: host {starved.name}'s reads once TX {starved.name} has credit again")
+    slowest = max(max(completion.offered for completion in handle.completions) for handle in own_reads) - released
+    env.log.info("%s: host %s's reads answered by %d cycles after the credit came back", what, starved.name, slowest)
+    kinds = {answer_kind(handle) for handle in own_reads}
+    mode = "ones" if starved.state.all_ones else "CA"
+    assert kinds == {mode}, f"{what}: host {starved.name}'s reads answered {kinds}, expected {mode} for each"
+    assert not any(handle.completions for handle in far_reads), f"{what}: a read of the failed side answered"
+    task = cocotb.start_soon(reenumerate(env, failed))
+    await env.wait_for(task.done, ENUMERATION_LIMIT, f"{what}: enumeration of side {failed.name} again")
+    await check_dropped(env, starved, what)
+    await clear_record(env)
+    await env.rearm()
+    handles = window_reads(env, env.a, 4, base + 20 * PAGE) + window_reads(env, env.b, 4, base + 24 * PAGE)
+    window_writes(env, env.a, 2, base + 28 * PAGE)
+    window_writes(env, env.b, 2, base + 30 * PAGE)
+    await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm")
+    assert {answer_kind(handle) for handle in handles} == {"data"}, f"{what}: reads after re-arm not answered with data"
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+@cocotb.test()
+@with_context
+async def test_other_side_event_while_tx_starved(dut):
+    """TX B and then TX A held at zero credit in every class, with writes and reads of both hosts waiting, and a
+    link down, hot reset, FLR or Initiate FLR of the other side. The starved side's reads get one synthesized
+    answer each once its credit comes back, nothing from before the event reaches the failed side, and every
+    class flows after re-arm."""
+    narrow = dict(WIDE, infinite=False, ph=STARVED_WINDOW, nph=STARVED_WINDOW, cplh=STARVED_WINDOW)
+    env = await start(dut, "starved_other_puffin", watchdog=1_000_000, tx_pause=0.0,
+                      credits={name: dict(narrow) for name in "AB"})
+    watch = CreditWatch(env)
+    rounds = ((env.b, EVENT_LINK_DOWN), (env.b, EVENT_HOT_RESET), (env.b, EVENT_FLR), (env.b, EVENT_INITIATE_FLR),
+              (env.a, EVENT_LINK_DOWN), (env.a, EVENT_FLR), (env.a, EVENT_INITIATE_FLR), (env.a, EVENT_HOT_RESET))
+    for number, (starved, code) in enumerate(rounds, start=1):
+        await other_side_round(env, watch, starved, code, number)
+
+
+async def bound_round(env, watch, all_ones, what):
+    """Host A's reads wait at every stage when link B goes down: pieces held by non-posted credit on TX B, pieces
+    at a slow far completer, and answers whose data has arrived behind host B's writes, which no posted credit
+    lets out of TX A. Every one is answered within the bound, which holds because TX A is ready and has
+    completion credit."""
+    await env.set_read_timeout(env.a, all_ones=all_ones)
+    a, b = env.a, env.b
+    b.ctrl.hold_credits()
+    base = 0
+    window_writes(env, b, 8, base)
+    await env.wait_for(lambda: b.ctrl.rx_idle(), ARRIVAL_LIMIT, f"{what}: host B's writes taken")
+    b.mem.plan(Answer(latency=20_000), count=3)
+    reads = window_reads(env, a, 24, base + 8 * PAGE)
+    await env.wait_for(lambda: a.ctrl.rx_idle(), ARRIVAL_LIMIT, f"{what}: host A's reads taken")
+    await env.wait_for(lambda: sum(job.finished is not None for job in b.mem.requests) >= 3, ARRIVAL_LIMIT,
+                       f"{what}: far completions of the first pieces")
+    await env.cycles(300)
+    assert not any(handle.completions for handle in reads), f"{what}: stimulus: a read answered before the event"
+    event = env.cycle + 1
+    env.fail({b: EVENT_LINK_DOWN})
+    await wait_answers(env, reads, 2 * BOUND, f"{what}: host A's reads")
+    slowest = max(max(completion.offered for completion in handle.completions) for handle in reads) - event
+    env.log.info("%s: %d reads answered by %d cycles after the link down", what, len(reads), slowest)
+    assert slowest <= BOUND, f"{what}: the last of {len(reads)} reads answered {slowest} cycles after the link down"
+    kinds = {answer_kind(handle) for handle in reads}
+    assert kinds == {"ones" if all_ones else "CA"}, f"{what}: reads answered {kinds}"
+    await env.cycles(200)
+    b.ctrl.release_credits()
+    env.recover(b)
+    await reenumerate(env, b)
+    await check_dropped(env, a, what)
+    await clear_record(env)
+    await env.rearm()
+    a.ctrl.set_credits(ph=WIDE["ph"])
+    handles = window_reads(env, a, 4, base + 40 * PAGE) + window_reads(env, b, 4, base + 48 * PAGE)
+    window_writes(env, b, 4, base + 56 * PAGE)
+    await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm")
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+async def bound_case(dut, seed, all_ones):
+    credits = {name: dict(WIDE, infinite=False) for name in "AB"}
+    credits["A"]["ph"] = 0
+    credits["B"]["nph"] = 6
+    env = await start(dut, seed, watchdog=600_000, tx_pause=0.0, credits=credits)
+    watch = CreditWatch(env)
+    mode = "all-ones" if all_ones else "Completer Abort"
+    await bound_round(env, watch, all_ones, f"link down of B, TX A with no posted credit, host A in {mode} mode")
+
+
+@cocotb.test()
+@with_context
+async def test_bound_after_link_down_live_tx_posted_starved_ca(dut):
+    """The 1,000-cycle figure of Containment, Bound, with TX A at zero posted header credit and tready high:
+    host A's 24 reads of 512 bytes outstanding at every stage when link B goes down, in Completer Abort mode."""
+    await bound_case(dut, "bound_starved_plover", False)
+
+
+@cocotb.test()
+@with_context
+async def test_bound_after_link_down_live_tx_posted_starved_all_ones(dut):
+    """The same in all-ones mode."""
+    await bound_case(dut, "bound_starved_curlew", True)
