@@ -295,6 +295,9 @@ class Round:
         event = env.cycle + 1
         env.fail({narrow: code})
         await env.cycles(EVENT_LATENCY + HOLD_CYCLES)
+        if moment == "granted":
+            env.log.info("%s: last header on TX %s %d cycles from the edge that sampled the event input", what,
+                         narrow.name, self.watch.last_header[narrow.name] - event)
         release_tx(narrow)
         await traffic.task
         await self.live_answered(traffic, what, event)
@@ -426,13 +429,13 @@ async def class_rounds(dut, seed, narrow_name, kind, window, rounds, small=False
 
 
 # Each event at each moment it has: a header waiting on the port, a payload held behind a taken header, a TLP
-# let through just before the event, and nothing in flight. A stall needs a TLP waiting, so its moments are the
+# let through by a credit returned 4 to 6 cycles before the event, and nothing in flight. A stall needs a TLP waiting, so its moments are the
 # held port, the held payload and credit starvation.
 ROUNDS_WITH_PAYLOAD = (
-    (EVENT_LINK_DOWN, "port", 0), (EVENT_HOT_RESET, "payload", 0), (EVENT_FLR, "granted", 1),
-    (EVENT_INITIATE_FLR, "port", 0), (EVENT_STALL, "port", 0), (EVENT_LINK_DOWN, "granted", 0),
+    (EVENT_LINK_DOWN, "port", 0), (EVENT_HOT_RESET, "payload", 0), (EVENT_FLR, "granted", 5),
+    (EVENT_INITIATE_FLR, "port", 0), (EVENT_STALL, "port", 0), (EVENT_LINK_DOWN, "granted", 6),
     (EVENT_HOT_RESET, "idle", 0), (EVENT_FLR, "payload", 0), (EVENT_STALL, "starved", 0),
-    (EVENT_INITIATE_FLR, "granted", 0), (EVENT_LINK_DOWN, "payload", 0), (EVENT_HOT_RESET, "granted", 3),
+    (EVENT_INITIATE_FLR, "granted", 0), (EVENT_LINK_DOWN, "payload", 0), (EVENT_HOT_RESET, "granted", 4),
     (EVENT_FLR, "port", 0), (EVENT_STALL, "payload", 0), (EVENT_INITIATE_FLR, "idle", 0),
 )
 ROUNDS_WITHOUT_PAYLOAD = tuple((code, "port" if moment == "payload" else moment, delay)
@@ -481,6 +484,35 @@ async def test_completion_data_window_two_each_event(dut):
     """Two completion data credits on TX A, answers to host A's reads of 1 to 8 DWs, every event of side A at each
     moment."""
     await class_rounds(dut, "cpl_data_ibis", "A", "cpld", 2, ROUNDS_WITH_PAYLOAD, small=True)
+
+
+# The one credit that lets the waiting TLP out comes back 2 to 9 cycles before the link goes down, the hot reset
+# comes or the FLR begins. Its header reaches the port about six cycles after the return, so the TLP is granted, presented
+# or taken around the cycle the event is acted on.
+RETURN_SWEEP = tuple((code, "granted", delay) for code in (EVENT_LINK_DOWN, EVENT_HOT_RESET, EVENT_FLR)
+                     for delay in range(2, 10))
+
+
+@cocotb.test()
+@with_context
+async def test_posted_header_credit_return_sweep(dut):
+    """One posted header credit on TX B and writes from host A waiting for it: the credit comes back 2 to 9 cycles
+    before a link down, hot reset or FLR of side B."""
+    await class_rounds(dut, "posted_return_sweep_tern", "B", "ph", 1, RETURN_SWEEP)
+
+
+@cocotb.test()
+@with_context
+async def test_np_header_credit_return_sweep(dut):
+    """The same with one non-posted header credit on TX A and pieces of host B's reads waiting for it."""
+    await class_rounds(dut, "np_return_sweep_grebe", "A", "nph", 1, RETURN_SWEEP)
+
+
+@cocotb.test()
+@with_context
+async def test_completion_header_credit_return_sweep(dut):
+    """The same with one completion header credit on TX B and answers to host B's reads waiting for it."""
+    await class_rounds(dut, "cpl_return_sweep_shrike", "B", "cplh", 1, RETURN_SWEEP)
 
 
 # STARVED CLASSES
@@ -724,3 +756,122 @@ async def test_bound_after_link_down_live_tx_posted_starved_ca(dut):
 async def test_bound_after_link_down_live_tx_posted_starved_all_ones(dut):
     """The same in all-ones mode."""
     await bound_case(dut, "bound_starved_curlew", True)
+
+
+@cocotb.test()
+@with_context
+async def test_consumed_counters_wrap_then_link_down(dut):
+    """Host A streams 256-byte writes toward B until TX B has taken more than 4,096 headers and 65,536 posted data
+    credits, so both consumed counters of the class have wrapped, then side B's link goes down in the stream.
+    Every write is checked against the limits across the wrap, and after re-arm writes and reads flow both ways."""
+    env = await start(dut, "counter_wrap_gannet", watchdog=400_000, tx_pause=0.0, rx_gaps=0.0,
+                      credits={name: dict(WIDE, infinite=False) for name in "AB"})
+    watch = CreditWatch(env)
+    what = "posted counters of TX B past their wrap, then link down of B"
+    rng = env.rng
+    place = PLACES[0]
+    mark = watch.headers["B"]
+    target = 4_200
+
+    async def stream():
+        number = 0
+        while not env.failed["B"]:
+            if len(env.a.ctrl.rx_waiting) < 8:
+                env.a.host.window_write(place[0], place_offset(place, PAGE * (number % 16)),
+                                        bytes(rng.getrandbits(8) for _ in range(256)))
+                number += 1
+            await env.cycles(1)
+
+    task = cocotb.start_soon(stream())
+    await env.wait_for(lambda: watch.headers["B"] - mark >= target, 60_000, f"{what}: {target} writes on TX B")
+    assert watch.consumed["B"]["ph"] < watch.headers["B"] - mark and watch.consumed["B"]["pd"] < 16 * target, \
+        f"{what}: stimulus: consumed counters {watch.consumed['B']} have not wrapped"
+    env.fail({env.b: EVENT_LINK_DOWN})
+    await task
+    await env.cycles(200)
+    env.recover(env.b)
+    await reenumerate(env, env.b)
+    await check_dropped(env, env.a, what)
+    await clear_record(env)
+    await env.rearm()
+    handles = window_reads(env, env.a, 8, 32 * PAGE) + window_reads(env, env.b, 8, 48 * PAGE)
+    window_writes(env, env.a, 40, 64 * PAGE, sizes=(4, 256))
+    window_writes(env, env.b, 8, 128 * PAGE)
+    await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm")
+    assert {answer_kind(handle) for handle in handles} == {"data"}, f"{what}: reads after re-arm not answered with data"
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+# NON-POSTED GRANT AFTER EVENTS
+ALL_ONES_GRANTS = 11  # unused grants at rest in all-ones mode at Max_Payload_Size 256 (Flow control)
+OLD_GRANT_USES = 40  # configuration reads that use up the grants issued before ALL_ONES was set
+
+
+async def grants_at_rest(env, side, what):
+    await env.quiesce()
+    await env.cycles(100)
+    assert side.ctrl.grants == ALL_ONES_GRANTS, \
+        (f"{what}: host {side.name} holds {side.ctrl.grants} unused grants at rest in all-ones mode, the answer budget "
+         f"gives {ALL_ONES_GRANTS} at Max_Payload_Size 256")
+
+
+async def all_ones_again(env, side):
+    """ALL_ONES set, and the grants issued before it used, so the budget alone decides the grants."""
+    await env.set_read_timeout(side, all_ones=True)
+    for _ in range(OLD_GRANT_USES):
+        await side.host.cfg_read(0)
+
+
+@cocotb.test()
+@with_context
+async def test_all_ones_grants_after_events(dut):
+    """Host A in all-ones mode holds 11 unused grants at rest. Its reads of 4 KB, 512 and 64 bytes wait at a slow
+    far completer, for non-posted credit on TX B and for their answers when side B or side A goes through each
+    event. After every recovery and re-arm host A again holds exactly 11 unused grants at rest, so no read of
+    the event left its cost in the answer budget."""
+    credits = {name: dict(WIDE, infinite=False) for name in "AB"}
+    credits["B"]["nph"] = 8
+    env = await start(dut, "grant_budget_avocet", watchdog=1_000_000, tx_pause=0.0, credits=credits)
+    watch = CreditWatch(env)
+    a, b = env.a, env.b
+    await all_ones_again(env, a)
+    await grants_at_rest(env, a, "before the events")
+    rounds = ((b, EVENT_LINK_DOWN), (b, EVENT_HOT_RESET), (b, EVENT_FLR), (b, EVENT_INITIATE_FLR), (a, EVENT_LINK_DOWN),
+              (a, EVENT_FLR), (a, EVENT_INITIATE_FLR), (a, EVENT_HOT_RESET))
+    for number, (failed, code) in enumerate(rounds, start=1):
+        what = f"round {number}: {EVENT_NAMES[code]} of side {failed.name} with host A's reads waiting"
+        env.log.info("%s", what)
+        base = number % ROUND_SLOTS * ROUND_PAGES * PAGE
+        b.mem.plan(Answer(latency=2_000), count=3)
+        b.ctrl.hold_credits()
+        reads = []
+        for index, size in enumerate((4096, 512, 64, 4096, 512, 64, 4096, 512, 64, 4096, 512, 64)):
+            place = PLACES[index % 2]
+            reads.append(a.host.window_read(place[0], place_offset(place, base + PAGE * index), size))
+        await env.wait_for(lambda: a.ctrl.rx_idle(), ARRIVAL_LIMIT, f"{what}: host A's reads taken")
+        await env.cycles(200)
+        if code == EVENT_INITIATE_FLR:
+            control = failed.state.device_control | DEVCTL_INITIATE_FLR
+            await failed.host.cfg_write(CFG_DEVICE_CONTROL, control)
+            await env.cycles(INITIATED_RESET_CYCLES + 100)
+            b.ctrl.release_credits()
+        else:
+            env.fail({failed: code})
+            await env.cycles(300)
+            b.ctrl.release_credits()
+            env.recover(failed)
+        if failed is b:
+            await wait_answers(env, reads, 2 * BOUND, f"{what}: host A's reads")
+            kinds = {answer_kind(handle) for handle in reads}
+            assert kinds <= {"ones", "data"}, f"{what}: host A's reads answered {kinds}"
+        await reenumerate(env, failed)
+        if failed is a:
+            await all_ones_again(env, a)
+        await check_dropped(env, b if failed is a else a, what)
+        await clear_record(env)
+        await env.rearm()
+        await grants_at_rest(env, a, what)
+    env.check()
+    watch.check("end of the rounds")
