@@ -1,3 +1,5 @@
+from collections import deque
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -875,3 +877,110 @@ async def test_all_ones_grants_after_events(dut):
         await grants_at_rest(env, a, what)
     env.check()
     watch.check("end of the rounds")
+
+
+# STALL WITH ONE CLASS NEVER RETURNED
+class ClassHold:
+    """The far side of a TX keeps back every credit return of one class until released; the other classes come
+    back as usual."""
+
+    def __init__(self, side, kind):
+        self.ctrl = side.ctrl
+        self.kind = kind
+        self.kept = []
+        self.active = True
+        inner = self.ctrl.step
+
+        def step(cycle):
+            if self.active:
+                ctrl = self.ctrl
+                self.kept += [entry for entry in ctrl.returns if entry[1] == kind]
+                ctrl.returns = deque(entry for entry in ctrl.returns if entry[1] != kind)
+            inner(cycle)
+
+        self.ctrl.step = step
+
+    def release(self, cycle):
+        self.active = False
+        self.ctrl.returns = deque([(cycle, kind, amount) for _, kind, amount in self.kept] + list(self.ctrl.returns))
+        self.kept = []
+
+
+async def stall_never_returned(env, watch, stalled, kind, number):
+    """One credit of the class on TX stalled, used by the first TLP, and never returned. The stall event drops
+    what waits for it, so the flush finishes, side stalled is enumerated again and the bridge re-arms with no
+    credit of the class. Reads and the other classes flow, and the class itself once its credit comes back."""
+    env.log.info("round %d: %s credit of TX %s never returned through an egress stall", number, kind, stalled.name)
+    what = f"round {number}: {kind} window of one on TX {stalled.name}, its credit held through an egress stall"
+    live = stalled.peer
+    base = number % ROUND_SLOTS * ROUND_PAGES * PAGE
+    await stalled.host.bar0_write(REG_STALL_TIMEOUT, [STALL_US])
+    await env.quiesce()
+    hold = ClassHold(stalled, kind)
+    mark = len(stalled.ctrl.tx_log)
+    if kind == "ph":
+        window_writes(env, live, 6, base)
+        early = []
+    else:
+        early = window_reads(env, live, 6, base, size=256)
+    await env.wait_for(lambda: live.ctrl.rx_idle() and len(stalled.ctrl.tx_log) > mark, ARRIVAL_LIMIT,
+                       f"{what}: the first TLP of the class on TX {stalled.name}")
+    await env.cycles(60)
+    stalled_from = watch.last_header[stalled.name]
+    earliest = stalled_from + STALL_US * CYCLES_PER_US
+    latest = earliest + CYCLES_PER_US
+    assert env.cycle < earliest - 50, f"{what}: stimulus: TX {stalled.name} took a header in cycle {stalled_from}"
+    await env.cycles(earliest - env.cycle)
+    assert watch.last_header[stalled.name] == stalled_from, f"{what}: stimulus: TX {stalled.name} took a header"
+    env.stall_event(stalled, latest, follow=1)
+    env.model.cont.pending = True
+    await env.cycles(latest - env.cycle + 1)
+    env.model.now = env.cycle
+    env.model.cont.pending = False
+    env.model.cont.unannounced_reset()
+    await wait_answers(env, early, 2 * BOUND, f"{what}: host {live.name}'s reads waiting for the credit")
+    kinds = [answer_kind(handle) for handle in early]
+    sent = pieces_taken(stalled, mark)
+    assert set(kinds) <= {"CA", "data"} and kinds.count("data") <= sent, \
+        f"{what}: host {live.name}'s reads answered {kinds} with {sent} piece(s) sent"
+
+    task = cocotb.start_soon(reenumerate(env, stalled))
+    await env.wait_for(task.done, ENUMERATION_LIMIT, f"{what}: enumeration of side {stalled.name} again")
+    await check_dropped(env, live, what)
+    await clear_record(env)
+    try:
+        await env.rearm()
+    except AssertionError as error:
+        raise AssertionError(f"{what}: {error}, with {free_credits(stalled)} credits free on TX {stalled.name}") from None
+    await env.cycles(200)
+    if kind == "ph":
+        handles = window_reads(env, live, 4, base + 8 * PAGE) + window_reads(env, stalled, 4, base + 12 * PAGE)
+        await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads after re-arm with no posted credit on TX "
+                                                        f"{stalled.name}")
+        assert {answer_kind(handle) for handle in handles} == {"data"}, f"{what}: reads after re-arm not answered with data"
+    else:
+        window_writes(env, live, 4, base + 8 * PAGE)
+        window_writes(env, stalled, 4, base + 12 * PAGE)
+    hold.release(env.cycle)
+    handles = window_reads(env, live, 4, base + 16 * PAGE) + window_reads(env, stalled, 4, base + 20 * PAGE)
+    window_writes(env, live, 4, base + 24 * PAGE)
+    await wait_answers(env, handles, ARRIVAL_LIMIT, f"{what}: reads once the credit came back")
+    assert {answer_kind(handle) for handle in handles} == {"data"}, f"{what}: reads not answered with data"
+    await env.quiesce()
+    env.check()
+    watch.check(what)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_class_credit_never_returned(dut):
+    """One posted header credit on TX B and one non-posted header credit on TX A, each used by the first TLP of
+    its class and kept back by the far side. The egress stall of side B and then of side A must leave nothing
+    that waits for the missing credit, so re-arm comes without it (Containment, Re-arm)."""
+    credits = {name: dict(WIDE, infinite=False) for name in "AB"}
+    credits["B"]["ph"] = 1
+    credits["A"]["nph"] = 1
+    env = await start(dut, "stall_never_returned_dunlin", watchdog=600_000, tx_pause=0.0, credits=credits)
+    watch = CreditWatch(env)
+    await stall_never_returned(env, watch, env.b, "ph", 1)
+    await stall_never_returned(env, watch, env.a, "nph", 2)
