@@ -627,6 +627,44 @@ Each test gives one TX a credit window of a single TLP in one class and returns 
 
 With each window one credit wider (PH 2, CPLH 2, NPH 2, PD 20, and CPLH 3 in the last test) every sequence completes even if the credits of the dropped TLP never come back, so each test depends on exactly the credits it checks.
 
+Credits across events (``test_credit_events.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every credit class of both TXs is checked, none infinite. A watch in the test takes every header taken on each TX and checks it against the ``_limit`` and ``_infinite`` inputs driven in that cycle, with consumed counters of its own that only the global reset clears. A header taken before a link down or hot reset cuts its TLP counts as consumed, as the controller model counts it. At the end of each round the watch's counters must equal the controller model's.
+
+The class tests narrow one class on one TX and leave the others wide. Each round causes one event of the side of that TX at one moment: a header of the class waiting on the port with tready low, the payload held after TX took the header, the class run dry with its credit returned 4 to 6 cycles before the event, and nothing in flight. An egress stall has no idle moment, and its third moment is credit starvation. After each event the failed side is enumerated again, ``CONT_DROPPED`` is checked, both hosts arm, and writes and reads both ways must be delivered and answered with data, with the scoreboard and far memories clean. Reads of the live host outstanding at the event must be answered within 1,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_posted_header_window_one_each_event``, ``test_posted_data_window_two_each_event``
+     - PH 1 on TX B, and PD 2 on TX A with writes of 1 to 8 DWs, 15 rounds of link down, hot reset, FLR, Initiate FLR and egress stall at the four moments
+   * - ``test_np_header_window_one_each_event``, ``test_np_data_window_zero_each_event``
+     - NPH 1 on TX A, and NPD 0 with NPH 2 on TX B, so pieces, which carry no data, need no data credit. The payload moment is replaced by the port, because pieces have no payload
+   * - ``test_completion_header_window_one_each_event``, ``test_completion_data_window_two_each_event``
+     - CPLH 1 on TX B, and CPLD 2 on TX A with reads of 1 to 8 DWs, answers to the narrow side's own reads
+   * - ``test_posted_header_credit_return_sweep``, ``test_np_header_credit_return_sweep``, ``test_completion_header_credit_return_sweep``
+     - one header credit that lets the waiting TLP out returned 2 to 9 cycles before a link down, hot reset or FLR, so the header is granted, presented or taken around the cycle the event is acted on
+   * - ``test_writes_drain_with_zero_posted_while_reads_wait``
+     - PH 0 and NPH 0 on TX B, 12 reads then 24 writes from host A, and host B's reads whose answers wait behind those writes. With two PH credits back every write and answer leaves and no piece does, then one NPH credit answers every read with data
+   * - ``test_credits_in_one_large_step_after_long_stall``
+     - no credit returned on TX B for 10,000 cycles under writes and reads of both hosts, then a window of 2,048 header and 32,768 data credits in every class in one cycle, the most the rule admits
+   * - ``test_other_side_event_while_tx_starved``
+     - header windows of two on both TXs, one TX used up and held with writes, pieces and answers waiting, then a link down, hot reset, FLR or Initiate FLR of the other side. The starved side's reads get one synthesized answer each once its credit comes back
+   * - ``test_bound_after_link_down_live_tx_posted_starved_ca``, ``..._all_ones``
+     - PH 0 on TX A with tready high and 24 reads of host A waiting at a slow far completer, for NP credit on TX B and behind host B's writes when link B goes down. All are answered within 1,000 cycles
+   * - ``test_consumed_counters_wrap_then_link_down``
+     - 4,200 writes of 256 bytes toward B, so the PH and PD consumed counters of TX B wrap, then a link down of B and traffic after re-arm
+   * - ``test_all_ones_grants_after_events``
+     - host A in all-ones mode at MPS 256 holds exactly 11 unused grants at rest before and after each of eight events of either side, with its reads of 4 KB, 512 and 64 bytes waiting at the event
+   * - ``test_stall_with_class_credit_never_returned``
+     - PH 1 on TX B and NPH 1 on TX A, the one credit used and never returned. The egress stall of that side leaves nothing waiting for the credit, so the bridge re-arms without it, reads flow, and the class flows once the credit comes back
+
+With ``make test MODULE=test_credit_events`` all 17 tests pass. In the sweeps the waiting header is taken 4 cycles after the edge that first samples the returned limit. Across a link down or hot reset it is taken only if that falls before the edge that samples the event input, and is never sent otherwise, which the rule for a failed side's own TX allows. Across an FLR it is always sent, as late as 2 cycles after that edge. In the bound tests the last answer came 37 cycles after the link down in Completer Abort mode and 252 cycles after it in all-ones mode.
+
 Doorbells, scratchpads and MSI-X (``test_msg.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
