@@ -187,7 +187,11 @@ EVENT_PORTS_BY_NAME = ("link_up", "hot_reset", "flr")
 class RawOffer:
     """One TLP driven on RX of a side by the test itself, with the controller's source stopped, each beat held
     until tready. From now (start()), or in the cycle after the first grant pulse sampled after a given edge
-    (after_grant()). The model decides the TLP when release() is called, or when the grant is taken."""
+    (after_grant()). The model decides the TLP when release() is called, or when the grant is taken.
+
+    A TLP that RX has partly taken is never cut on a link that stays up: after an FLR the controller still sends
+    its remaining beats, which the bridge discards through tlast (Containment, Events). The source is stopped
+    only once RX has taken that TLP's last beat, and the offer comes behind it."""
 
     def __init__(self, rules, side, tlp, what):
         self.rules = rules
@@ -205,6 +209,8 @@ class RawOffer:
         self.taken = None  # edge that takes the header
         self.done = False
         self.stash = None
+        self.stopped = False  # the controller's source is stopped
+        self.at_once = False  # start(): drive as soon as the source is stopped
 
     def set_tlp(self, tlp):
         self.tlp = tlp
@@ -215,7 +221,14 @@ class RawOffer:
         self.beats = frame_beats(frame)
 
     def take_over(self):
-        """Stop the source. TLPs still in its queue go after this one, and one left on the port is withdrawn."""
+        """Stop the source now, or once the TLP that RX is inside has ended."""
+        self.rules.hooks.append(self.hook)
+        if not self.side.ctrl.rx_in_tlp:
+            self.stop_source()
+
+    def stop_source(self):
+        """TLPs still in the source's queue go after this one, and one left on the port is withdrawn."""
+        self.stopped = True
         ctrl = self.side.ctrl
         queued = ctrl.source.count()
         ctrl.source.assert_reset(True)
@@ -231,12 +244,13 @@ class RawOffer:
         ctrl.rx_granted.clear()
         ctrl.rx_items.clear()
         ctrl.undecided.clear()
-        self.rules.hooks.append(self.hook)
 
     def start(self):
-        """Present the first beat from the next edge on."""
+        """Present the first beat from the next edge on, or from the edge after the TLP RX is inside has ended."""
+        self.at_once = True
         self.take_over()
-        self.drive()
+        if self.stopped:
+            self.drive()
 
     def from_edge(self, edge):
         """Present the first beat from edge on, the model deciding the TLP as it is driven."""
@@ -273,6 +287,13 @@ class RawOffer:
         if side is not self.side or self.done:
             return
         ctrl = side.ctrl
+        if not self.stopped:
+            if ctrl.rx_in_tlp:
+                return
+            self.stop_source()
+            if self.at_once:
+                self.drive()
+                return
         if not self.driving:
             if self.start_edge is not None and cycle + 1 >= self.start_edge:
                 self.predict()
