@@ -124,6 +124,8 @@ async def recover(env, failed, segments=False):
 
 # ARM AND RECORD CLEAR
 class RecordState:
+    """The record that the specification leaves after the rounds so far."""
+
     def __init__(self, record):
         self.record = record
 
@@ -172,7 +174,8 @@ async def record_round(env, code, failed, writer, offset, state):
     header = await bar0(live, REG_CONT_HDR0, 2) + await bar0(live, REG_CONT_HDR0 + 8, 2)
     if any(header):
         problems.append(f"{what}: CONT_HDR {[hex(dword) for dword in header]} with no window TLP sent")
-    state.record = decode_cause(seen[live.name])
+    # the next round expects the record the specification leaves, not the one read back
+    state.record = want_record
     env.log.info("%s: CONT_STATUS %#x, CONT_CAUSE %#x", what, status, seen[live.name])
     return actual, problems
 
