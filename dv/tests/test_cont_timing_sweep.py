@@ -33,6 +33,7 @@ PEER_OFFSETS = tuple(range(14, -5, -1))
 CONT_OFFSETS = (REG_CONT_STATUS, REG_CONT_CAUSE, REG_CONT_DROPPED) + tuple(REG_CONT_HDR0 + 4 * n for n in range(4))
 PLACE = (0, 2)  # window 0 segment 2, 1 MB from its BAR offset 0x20_0000
 QUEUED = 3  # window writes held by posted credit when the event comes
+PRIMED = 1  # window writes dropped while contained before a CONT_DROPPED clear round
 LOCAL_SPAD = 15  # a two-DW write of SPAD15 and PEER_SPAD0 is a peer write that leaves SPAD15 unchanged
 PEER_SPAD = 0
 DOORBELL = 6
@@ -241,13 +242,27 @@ async def test_arm_and_cause_clear_around_flr(dut):
 
 # CONT_DROPPED CLEAR
 async def dropped_round(env, code, failed, writer, offset, number):
-    """QUEUED window writes from the live host wait for posted credit at TX of failed. writer writes 0 to
-    CONT_DROPPED, RX takes its last beat in T, and the event input of failed is first sampled in T + offset."""
+    """While contained, CONT_DROPPED is cleared and PRIMED window writes of the live host are dropped, and the
+    bridge re-arms. QUEUED window writes from the live host then wait for posted credit at TX of failed. writer
+    writes 0 to CONT_DROPPED, RX takes its last beat in T, and the event input of failed is first sampled in
+    T + offset."""
     live = failed.peer
     role = "live" if writer is live else "failed"
     planned = f"{CODES[code]} of {failed.name}, CONT_DROPPED clear by {role} host {writer.name}"
+    problems = []
+
+    # a count of PRIMED before the round, so that a lost clear reads above QUEUED
+    await live.host.bar0_write(REG_CONT_DROPPED, [0])
+    await env.quiesce()
+    for index in range(PRIMED):
+        live.host.window_write(PLACE[0], place_offset(PLACE, 0x8_0000 + 0x100 * ((PRIMED * number + index) % 256)),
+                               bytes(64))
+    await env.quiesce()
+    primed = (await bar0(live, REG_CONT_DROPPED))[0]
+    if primed != PRIMED:
+        problems.append(f"{planned}: CONT_DROPPED {primed} after a clear and {PRIMED} window write(s) dropped while "
+                        f"contained, expected {PRIMED}")
     await env.rearm()
-    old = (await bar0(live, REG_CONT_DROPPED))[0]
     failed.ctrl.set_credits(ph=0)
     mark = len(failed.ctrl.tx_log)
     base = 0x1_0000 + 0x1000 * (number % 32)
@@ -266,7 +281,6 @@ async def dropped_round(env, code, failed, writer, offset, number):
     await reenumerate(env, failed)
     await env.quiesce()
 
-    problems = []
     delivered = sum(1 for _, tlp in failed.ctrl.tx_log[mark:] if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES)
     if delivered:
         problems.append(f"{what}: {delivered} write(s) held by credit at the event reached TX {failed.name}")
@@ -277,10 +291,11 @@ async def dropped_round(env, code, failed, writer, offset, number):
     if writer is live:
         allowed = (QUEUED,) if actual > -EVENT_LATENCY else tuple(range(QUEUED + 1))
     else:
-        allowed = (QUEUED,) if actual > IN_PIPELINE else (old + QUEUED,)
+        allowed = (QUEUED,) if actual > IN_PIPELINE else (PRIMED + QUEUED,)
     if value not in allowed:
-        problems.append(f"{what}: CONT_DROPPED {value} with {old} before, expected {' or '.join(map(str, allowed))}")
-    env.log.info("%s: CONT_DROPPED %d (old %d)", what, value, old)
+        problems.append(f"{what}: CONT_DROPPED {value} with {PRIMED} before, expected "
+                        f"{' or '.join(map(str, allowed))}")
+    env.log.info("%s: CONT_DROPPED %d (%d before)", what, value, primed)
     env.model.cont.settle_dropped(value)
     env.scoreboard.settle_dropped()
     return actual, problems
@@ -289,12 +304,8 @@ async def dropped_round(env, code, failed, writer, offset, number):
 async def dropped_sweep(dut, seed, rounds):
     env = await start(dut, seed, watchdog=1_500_000, tx_pause=0, rx_gaps=0)
     OpenRegisters(env, CONT_OFFSETS)
-    # an old count to tell a lost clear from one applied
     env.fail({env.b: EVENT_LINK_DOWN})
     await recover(env, env.b, segments=True)
-    for number in range(2):
-        env.a.host.window_write(PLACE[0], place_offset(PLACE, 0x8_0000 + 0x100 * number), bytes(64))
-    await env.quiesce()
     await measure_leads(env)
     problems, placed = [], set()
     for number, (code, failed_name, role, offset) in enumerate(rounds):
@@ -312,10 +323,11 @@ async def dropped_sweep(dut, seed, rounds):
 @cocotb.test()
 @with_context
 async def test_dropped_clear_by_live_host_around_link_down(dut):
-    """The bridge armed, three window writes from the live host wait for posted credit at the failed side's TX,
-    the live host writes 0 to CONT_DROPPED, RX takes it in cycle T, and the other side's link drops so that
-    T-4 to T+8 first samples it, for each side failing. A clear taken before the cycle the event is acted on
-    comes first, so CONT_DROPPED reads the three dropped writes."""
+    """Each round starts from a count of one, a window write dropped while contained, and re-arms. Three window
+    writes from the live host then wait for posted credit at the failed side's TX, the live host writes 0 to
+    CONT_DROPPED, RX takes it in cycle T, and the other side's link drops so that T-4 to T+8 first samples it,
+    for each side failing. A clear taken before the cycle the event is acted on comes first, so CONT_DROPPED
+    reads the three dropped writes. A later clear leaves 0 to 3, never the four of a lost clear."""
     rounds = [(EVENT_LINK_DOWN, failed, "live", offset) for offset in LIVE_OFFSETS for failed in "AB"]
     await dropped_sweep(dut, "dropped_clear_live_cobalt", rounds)
 
@@ -324,8 +336,9 @@ async def test_dropped_clear_by_live_host_around_link_down(dut):
 @with_context
 async def test_dropped_clear_by_failed_host_each_event(dut):
     """The same with the clear written by the host whose side fails, T+1 to T+8, for a link down, a hot reset and
-    an FLR. Still in its receive pipeline at the event, the clear is discarded and the old count stays under the
-    three dropped writes. Once it has left the pipeline it comes first and CONT_DROPPED reads three."""
+    an FLR. Still in its receive pipeline at the event, the clear is discarded and the count of one stays under
+    the three dropped writes, giving four. Once it has left the pipeline it comes first and CONT_DROPPED reads
+    three."""
     rounds = [(code, failed, "failed", offset) for offset in FAILED_OFFSETS
               for code, failed in ((EVENT_LINK_DOWN, "A"), (EVENT_HOT_RESET, "B"), (EVENT_FLR, "A"))]
     await dropped_sweep(dut, "dropped_clear_failed_saffron", rounds)
