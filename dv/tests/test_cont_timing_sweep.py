@@ -542,7 +542,7 @@ async def both_round(env, codes, gap, views):
     await env.quiesce()
     await env.cycles(100)
 
-    problems = []
+    problems, second_count = [], None
     first = "A" if gap >= 0 else "B"
     want = (codes[first], first)
     for side in env.sides:
@@ -559,13 +559,15 @@ async def both_round(env, codes, gap, views):
         # dropped by its own event unless it has started, and the egress takes a vector 4 cycles after its raise
         # at the earliest (Doorbells, scratchpads and MSI-X).
         second = name != first and gap != 0
+        if second:
+            second_count = count
         allowed = (0, 1) if second and abs(gap) > QUIET_VECTOR_GAP else (0,)
         if count not in allowed:
             problems.append(f"{what}: {count} MSI-X write(s) of EVENT_VECTOR on TX {name}, expected "
                             f"{' or '.join(map(str, allowed))}")
     env.log.info("%s: CONT_STATUS %#x, MSI-X %s", what, status,
                  {name: view.seen(marks[name]) for name, view in views.items()})
-    return problems
+    return second_count, problems
 
 
 @cocotb.test()
@@ -575,14 +577,33 @@ async def test_events_of_both_sides_close_together(dut):
     cycles before to sixteen after side A's, each a link down, hot reset or FLR drawn at random: the record holds the
     event acted on first (side A's when both are acted on in one cycle), the bridge is contained with nothing
     armed, the side failing first gets no interrupt, and the other gets none when the two events are acted on
-    within three cycles. After the last round both hosts re-arm and traffic crosses."""
+    within three cycles. Beyond that the other side may get one or none, with one threshold over the gaps for
+    each side and kind of second event. After the last round both hosts re-arm and traffic crosses."""
     env = await start(dut, "both_sides_close_mulberry", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
     OpenRegisters(env, CONT_OFFSETS)
     problems = []
+    samples = {}
     for gap in BOTH_OFFSETS:
         views = {side.name: await msix_setup(side) for side in env.sides}
         codes = {name: env.rng.choice(tuple(CODES)) for name in "AB"}
-        problems += await both_round(env, codes, gap, views)
+        count, found = await both_round(env, codes, gap, views)
+        problems += found
+        if count is not None:
+            second = "B" if gap > 0 else "A"
+            cuts = codes[second] in (EVENT_LINK_DOWN, EVENT_HOT_RESET)
+            samples.setdefault((second, cuts), []).append((abs(gap), count))
+    # The vector raised at the first event is sent when it has started before the second event is acted on
+    # (cut short instead if that event is a link down or hot reset and comes inside its two beats). Up to the
+    # second event every round runs alike, so for one kind of second event a later one can only keep it.
+    for (name, cuts), taken in sorted(samples.items()):
+        kind = "link down or hot reset" if cuts else "FLR"
+        sent = [gap for gap, count in taken if count]
+        lost = [gap for gap, count in taken if not count]
+        if sent and lost and min(sent) < max(lost):
+            problems.append(f"EVENT_VECTOR on TX {name} with a {kind} of {name} second: sent at gaps {sorted(sent)} "
+                            f"and lost at {sorted(lost)}, not one threshold")
+        env.log.info("EVENT_VECTOR on TX %s with a %s of %s second, (gap, MSI-X writes): %s", name, kind, name,
+                     sorted(taken))
     await finish_contained(env)
     assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
 
