@@ -678,11 +678,12 @@ async def test_requester_event_during_flush_of_far_event(dut):
     so each is owed one Completer Abort. Side A then fails too (link down, hot reset or FLR), its input first
     sampled 0 to 64 cycles after B's: answers not started by A's event are dropped with A's reads, none leaves
     TX A after that, the record keeps B's event (A's when both are acted on in one cycle), the flush finishes
-    and the bridge re-arms once both hosts arm, with traffic crossing again."""
+    and the bridge re-arms once both hosts arm, with traffic crossing again. The sweep must reach rounds with
+    answers sent before A's event and rounds without."""
     env = await start(dut, "flush_second_event_marigold", watchdog=1_500_000, tx_pause=0.2, rx_gaps=0)
     OpenRegisters(env, CONT_OFFSETS)
     near, far = env.a, env.b
-    problems = []
+    problems, counts = [], []
     for number, gap in enumerate(FLUSH_GAPS):
         far_code = (EVENT_LINK_DOWN, EVENT_HOT_RESET)[number % 2]
         near_code = tuple(CODES)[number % 3]
@@ -717,7 +718,12 @@ async def test_requester_event_during_flush_of_far_event(dut):
         if not status & STATUS_CONTAINED or status & 0x3C:
             problems.append(f"{what}: CONT_STATUS {status:#x}, expected contained, nothing armed, no side in reset")
         env.log.info("%s: %d of %d reads answered before A's event, CONT_STATUS %#x", what, answered, HELD_READS, status)
+        counts.append((gap, answered))
         await env.rearm()
+    env.log.info("(gap, reads answered before A's event): %s", counts)
+    if not (any(answered for _, answered in counts) and any(not answered for _, answered in counts)):
+        problems.append(f"testbench: the sweep never reached both a round with answers sent before A's event and "
+                        f"one without, (gap, answered) {counts}")
     try:
         env.check()
     except AssertionError as error:
