@@ -898,6 +898,8 @@ async def header_round(env, code, failed, offset, number):
     The event input of failed is first sampled offset cycles after RX takes the clear's last beat."""
     live = failed.peer
     planned = f"{CODES[code]} of {failed.name}, CONT_CAUSE clear and a window write behind it from host {live.name}"
+    await live.host.bar0_write(REG_CONT_DROPPED, [0])
+    await env.quiesce()
     clear = posted_write_tlp(live, REG_CONT_CAUSE, [CONT_VALID])
     address = live.host.bars[2] + place_offset(PLACE, 0x6_0000 + 0x100 * (number % 256))
     window = live.host.memory_tlp(True, address)
@@ -929,8 +931,19 @@ async def header_round(env, code, failed, offset, number):
             problems.append(f"{what}: CONT_HDR holds the write, handled at ingress before the event was acted on")
     elif decode_cause(cause) is not None:
         problems.append(f"{what}: CONT_CAUSE {cause:#x}, expected empty, the clear coming after the event")
-    env.log.info("%s: CONT_CAUSE %#x", what, cause)
-    env.model.cont.settle_dropped((await bar0(live, REG_CONT_DROPPED))[0])
+    if not cause & CONT_VALID and (cause & CONT_HAS_HEADER or any(header)):
+        # a clear empties the header with the cause, and no header is recorded without an event (Containment,
+        # Events and the CONT_HDR row of the containment block)
+        problems.append(f"{what}: CONT_CAUSE {cause:#x} with CONT_HDR {[hex(d) for d in header]}, expected bit 30 "
+                        f"clear and CONT_HDR zero with the record empty")
+    # the bridge stays contained, so the window write is dropped at ingress and counted once, the clear being
+    # a BAR0 write (Containment, Events)
+    dropped = (await bar0(live, REG_CONT_DROPPED))[0]
+    if dropped != 1:
+        problems.append(f"{what}: CONT_DROPPED {dropped} after a clear to 0, expected 1 for the window write "
+                        f"dropped at ingress")
+    env.log.info("%s: CONT_CAUSE %#x, CONT_DROPPED %d", what, cause, dropped)
+    env.model.cont.settle_dropped(dropped)
     env.scoreboard.settle_dropped()
     return actual, recorded, problems
 
@@ -943,7 +956,8 @@ async def test_record_clear_with_ingress_write_behind(dut):
     after RX takes the clear. When the clear comes first, the new event is recorded, and CONT_HDR holds the write
     exactly when it was handled at ingress from the cycle the event is acted on: always when it was received
     after that cycle, never when it had left the receive pipeline well before it, with one threshold between.
-    Bit 30 always agrees with CONT_HDR."""
+    When the clear comes later, the record is empty with bit 30 clear and CONT_HDR zero. Bit 30 always agrees
+    with CONT_HDR, and CONT_DROPPED, cleared before each round, counts the one write dropped at ingress."""
     env = await start(dut, "record_header_behind_clear_ochre", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
     OpenRegisters(env, CONT_OFFSETS)
     env.fail({env.b: EVENT_LINK_DOWN})
