@@ -399,7 +399,7 @@ async def peer_spad_round(env, code, failed, offset, value):
                             f"past the receive pipeline, which is not handled at ingress")
     if spad != 0:
         problems.append(f"{what}: SPAD{PEER_SPAD} of side {failed.name} reads {spad:#x} after its function reset, "
-                        f"expected 0 (an event of the destination leaves its registers unchanged)")
+                        f"expected 0, its function reset clearing the scratchpads")
     env.log.info("%s: CONT_DROPPED %d, CONT_CAUSE %#x", what, dropped, cause)
     env.model.cont.settle_dropped(dropped)
     env.scoreboard.settle_dropped()
@@ -629,8 +629,8 @@ async def beats_taken(env, side, count, what):
 @cocotb.test()
 @with_context
 async def test_far_event_while_answer_half_sent(dut):
-    """A host reads 4 KB through its window (sixteen completions of 256 bytes, 80 beats) with its TX taking one
-    beat in two, and the far side gets a link down, hot reset or FLR while the answer leaves: after its first
+    """A host reads 4 KB through its window (sixteen completions of 256 bytes, 80 beats) with its TX paused at
+    random in half the cycles, and the far side gets a link down, hot reset or FLR while the answer leaves: after its first
     header, or its 2nd, 20th, 40th, 60th or 79th beat. The answer's first completion has started, so the read
     finishes with its real data, whole and in order, and the scoreboard finds nothing else on either TX."""
     env = await start(dut, "far_event_mid_answer_sorrel", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
