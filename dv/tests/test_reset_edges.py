@@ -603,8 +603,9 @@ NAMES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: 
 async def class_rounds(env, rules, code, rounds):
     for number, (name, first) in enumerate(rounds):
         failed = env.side(name)
-        if number == len(rounds) // 2:
-            # the second half with the live side in all-ones mode
+        if number >= len(rounds) // 2:
+            # the second half with the live side in all-ones mode, set again in every round because the round
+            # before reset that side
             await set_all_ones(failed.peer, True)
         hold = env.rng.randint(40, 400)
         what = f"{NAMES[code]} of {name}, {first} first, held {hold} cycles"
