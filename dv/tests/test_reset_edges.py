@@ -1004,21 +1004,45 @@ async def quiet_reset_round(env, rules, failed, code, first, delay, pieces, what
     await rearm_after(env, failed, code, what)
 
 
+async def restart_after_failed_round(env, rules):
+    """A global reset and a fresh enumeration after a failed round, so that the next round starts from a clean
+    bridge and a clean scoreboard."""
+    for hook in list(rules.hooks):
+        rules.hooks.remove(hook)
+    for side in env.sides:
+        side.mem.resume()
+        side.ctrl.rx_bus.tvalid.value = 0
+        side.ctrl.source.assert_reset(False)
+    await global_reset(env, 4)
+    await env.enumerate(ext_tag=(True, True))
+    for side in env.sides:
+        await program_segments(env, side)
+        await enable_msix_side(side)
+        await clear_errors(side)
+    await env.quiesce()
+
+
 async def first_grant_sweep(dut, seed, code):
     env, rules = await begin(dut, seed, watchdog=400_000)
     problems = []
-    for first in ("configuration write", "configuration read", "BAR0 read"):
-        for failed in env.sides:
-            for delay, pieces in ((0, False), (0, True), (40, True)):
-                what = f"{NAMES[code]} of {failed.name}, {first} at the first grant from +{delay}" + \
-                    (" with far pieces held" if pieces else "")
-                env.log.info("round: %s", what)
-                try:
-                    await quiet_reset_round(env, rules, failed, code, first, delay, pieces, what)
-                except AssertionError as error:
-                    problems.append(str(error).split("; scoreboard")[0])
-                    env.log.error("%s", problems[-1])
-                    assert not problems, f"{len(problems)} round(s) failed: " + " | ".join(problems)
+    rounds = [(first, failed, delay, pieces) for first in ("configuration write", "configuration read", "BAR0 read")
+              for failed in env.sides for delay, pieces in ((0, False), (0, True), (40, True))]
+    for first, failed, delay, pieces in rounds:
+        what = f"{NAMES[code]} of {failed.name}, {first} at the first grant from +{delay}" + \
+            (" with far pieces held" if pieces else "")
+        env.log.info("round: %s", what)
+        try:
+            await quiet_reset_round(env, rules, failed, code, first, delay, pieces, what)
+        except AssertionError as error:
+            problems.append(str(error).split("; scoreboard")[0])
+            env.log.error("%s", problems[-1])
+            try:
+                await restart_after_failed_round(env, rules)
+            except AssertionError as restart_error:
+                problems.append(f"the rounds after '{what}' were not run, the restart failed: "
+                                f"{str(restart_error).split('; scoreboard')[0]}")
+                break
+    assert not problems, f"{len(problems)} problem(s) in the rounds: " + " | ".join(problems)
     await finish(env, rules)
 
 
