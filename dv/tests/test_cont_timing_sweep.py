@@ -596,13 +596,13 @@ async def test_events_of_both_sides_close_together(dut):
     # (cut short instead if that event is a link down or hot reset and comes inside its two beats). Up to the
     # second event every round runs alike, so for one kind of second event a later one can only keep it.
     for (name, cuts), taken in sorted(samples.items()):
-        kind = "link down or hot reset" if cuts else "FLR"
+        kind = "a link down or hot reset" if cuts else "an FLR"
         sent = [gap for gap, count in taken if count]
         lost = [gap for gap, count in taken if not count]
         if sent and lost and min(sent) < max(lost):
-            problems.append(f"EVENT_VECTOR on TX {name} with a {kind} of {name} second: sent at gaps {sorted(sent)} "
+            problems.append(f"EVENT_VECTOR on TX {name} with {kind} of {name} second: sent at gaps {sorted(sent)} "
                             f"and lost at {sorted(lost)}, not one threshold")
-        env.log.info("EVENT_VECTOR on TX %s with a %s of %s second, (gap, MSI-X writes): %s", name, kind, name,
+        env.log.info("EVENT_VECTOR on TX %s with %s of %s second, (gap, MSI-X writes): %s", name, kind, name,
                      sorted(taken))
     await finish_contained(env)
     assert not problems, f"{len(problems)} problem(s): " + "; ".join(problems)
