@@ -192,7 +192,7 @@ The first TLP after a reset is driven on RX by the test itself, with the control
    * - test
      - checks
    * - ``test_link_down_mid_traffic_quiet_ports_and_first_tlp``
-     - Six link downs alternating between A and B, each held 40 to 400 cycles at random and followed by a different one of the six first TLPs. For a posted first TLP the event comes while the failed RX is between TLPs. ``ALL_ONES`` is set on the live side of the fourth round. The live host's reads must be answered with data or with the synthesized response of its mode, those taken before the event within 1,000 cycles of it, and the first TLP must not be taken before the edge that samples the release.
+     - Six link downs alternating between A and B, each held 40 to 400 cycles at random and followed by a different one of the six first TLPs. For a posted first TLP the event comes while the failed RX is between TLPs. ``ALL_ONES`` is set on the live side at the start of each of the last three rounds, because the round before resets that side. The live host's reads must be answered with data or with the synthesized response of its mode, those taken before the event within 1,000 cycles of it, and the first TLP must not be taken before the edge that samples the release.
    * - ``test_hot_reset_mid_traffic_quiet_ports_and_first_tlp``
      - the same six rounds with a hot reset, the first TLPs in another order
    * - ``test_flr_mid_traffic_quiet_ports_and_first_tlp``
@@ -208,7 +208,7 @@ The first TLP after a reset is driven on RX by the test itself, with the control
    * - ``test_link_down_held_while_other_host_reenumerates``
      - Link B drops in mid-traffic with a BAR0 write offered on RX B, and stays down while A goes through a hot reset of 50 to 150 cycles, is enumerated again and sends 20 window writes and 8 reads with configuration, BAR0 and doorbell traffic. Every window read of A must get a CA, ``CONT_STATUS`` must show contained with B in reset, and the record must keep B's link down. Once B's link returns the write must not be taken before the edge that samples the return, and the bridge re-arms.
    * - ``test_request_at_first_grant_after_flr``
-     - With no other traffic, an FLR of each side is held for 100 cycles, and a configuration write, a configuration read or a BAR0 read of that side's host is then presented in the cycle after a grant. Each class and side has three rounds: the first grant after the release, the same with pieces held, and the first grant 40 or more edges after the release with pieces held. With pieces, four 512-byte reads of the other host have pieces held at the far completer of the failed side until RX has taken the request, and those reads must be answered before the release. Each request must get its completion within 2,000 cycles of the far completer resuming, judged by the model.
+     - With no other traffic, an FLR of each side is held for 100 cycles, and a configuration write, a configuration read or a BAR0 read of that side's host is then presented in the cycle after a grant. Each class and side has three rounds: the first grant after the release, the same with pieces held, and the first grant 40 or more edges after the release with pieces held. With pieces, four 512-byte reads of the other host have pieces held at the far completer of the failed side until RX has taken the request, and those reads must be answered before the release. Each request must get its completion within 2,000 cycles of the far completer resuming, judged by the model. A failed round is reported and followed by a global reset and a fresh enumeration, so that every failing round is listed when the test fails at its end.
    * - ``test_request_at_first_grant_after_hot_reset``
      - the same after a hot reset of each side
 
@@ -1013,29 +1013,29 @@ The tests take an event as acted on at the second edge after the edge that first
    * - test
      - checks
    * - ``test_arm_and_cause_clear_around_link_down``
-     - The bridge is contained, a host writes ``CONT_CTRL.ARM`` and ``CONT_CAUSE`` bit 31 in one two-DW write, and the link of A or B drops. From the live host (offsets -4 to +8, with the failed host writing ARM in the same cycle where its input still allows it), a write taken before the event must leave the new event recorded and neither side armed, and a later one must leave the live side armed and the record empty. From the failed host (offsets +1 to +8), the write must be discarded at +2 and below, which leaves the record of the previous round, or the new event where the record was empty. Above +2 it must be applied before the event, so the new event is recorded, and neither side is left armed. In every round ``CONT_STATUS`` must show contained with no side in reset once the flush has finished (polled for 1,500 cycles), both hosts must read the same record with bit 30 clear, and ``CONT_HDR`` must read zero.
+     - The bridge is contained, a host writes ``CONT_CTRL.ARM`` and ``CONT_CAUSE`` bit 31 in one two-DW write, and the link of A or B drops. From the live host (offsets -4 to +8, with the failed host writing ARM in the same cycle where its input still allows it), a write taken before the event must leave the new event recorded and neither side armed, and a later one must leave the live side armed and the record empty. From the failed host (offsets +1 to +8), the write must be discarded at +2 and below, which leaves the record that the specification gives for the previous round, or the new event where that record is empty. The expected record is carried from round to round by the test and never taken from a read. Above +2 it must be applied before the event, so the new event is recorded, and neither side is left armed. In every round ``CONT_STATUS`` must show contained with no side in reset once the flush has finished (polled for 1,500 cycles), both hosts must read the same record with bit 30 clear, and ``CONT_HDR`` must read zero.
    * - ``test_arm_and_cause_clear_around_hot_reset``, ``test_arm_and_cause_clear_around_flr``
      - the same sweep with a hot reset and with an FLR
    * - ``test_dropped_clear_by_live_host_around_link_down``
-     - The bridge is armed, three 64-byte window writes from the live host wait at the failed side's TX with its posted header credit at zero, and 40 cycles after RX takes them the live host writes 0 to ``CONT_DROPPED``, with a link down of A or B at offsets -4 to +8. Two writes dropped while contained before the first round leave an old count. None of the three writes may reach the failed TX. A clear taken before the event must leave ``CONT_DROPPED`` at exactly 3. After a later clear any count from 0 to 3 is accepted, because the specification gives no cycle by which the dropped writes are counted.
+     - The bridge is armed, three 64-byte window writes from the live host wait at the failed side's TX with its posted header credit at zero, and 40 cycles after RX takes them the live host writes 0 to ``CONT_DROPPED``, with a link down of A or B at offsets -4 to +8. Before each round, while still contained, ``CONT_DROPPED`` is cleared and one window write of the live host is dropped at ingress, and the count must then read 1. None of the three writes may reach the failed TX. A clear taken before the event must leave ``CONT_DROPPED`` at exactly 3. After a later clear any count from 0 to 3 is accepted, because the specification gives no cycle by which the dropped writes are counted, while a lost clear would read 4.
    * - ``test_dropped_clear_by_failed_host_each_event``
-     - the same with the clear written by the host whose side fails, at offsets +1 to +8, for a link down of A, a hot reset of B and an FLR of A. Above +2 the clear has left the receive pipeline and comes first, so ``CONT_DROPPED`` must read 3. At +2 and below it is discarded, so it must read the old count plus 3.
+     - the same with the clear written by the host whose side fails, at offsets +1 to +8, for a link down of A, a hot reset of B and an FLR of A. Above +2 the clear has left the receive pipeline and comes first, so ``CONT_DROPPED`` must read 3. At +2 and below it is discarded, so it must read 4, the count of 1 plus 3.
    * - ``test_peer_spad_toward_failed_side_each_event``
      - The bridge is armed, the live host writes ``SPAD15`` and ``PEER_SPAD0`` in one two-DW write, and the other side fails (link down of B, hot reset of A, FLR of B) at offsets -4 to +14. At +2 and below the write is handled at ingress, so ``CONT_DROPPED`` must read exactly 1 and ``CONT_HDR`` must hold its header with bit 30 set. Above +2 the peer write is queued, and it may be applied or dropped and counted (``CONT_DROPPED`` 0 or 1), because the cycle in which a queued peer write is applied is not fixed at the ports. Bit 30 must then be clear and ``CONT_HDR`` zero, and one threshold must separate the offsets where it was dropped from those where it was applied. At every offset the record must show the event, the writer's ``SPAD15`` must keep its value and the failed side's ``SPAD0`` must read 0 after its reset.
    * - ``test_peer_doorbell_from_failed_side_each_event``
      - MSI-X is enabled on the live side with doorbell 6 unmasked and ``EVENT_VECTOR`` set to 11. The host of the other side rings doorbell 6 through ``PEER_DB_SET``, and its own side fails (link down of B, hot reset of A, FLR of B) at offsets +1 to +14. At +2 and below the doorbell must be discarded with the receive pipeline, with no ``DB_STATUS`` bit, no MSI-X write and no count. Above +2 it may be applied with exactly one MSI-X write and no count, or dropped and counted once, for the same reason as the scratchpad write, with one threshold over the offsets. Every round must give exactly one MSI-X write of ``EVENT_VECTOR`` on the live TX.
    * - ``test_events_of_both_sides_close_together``
-     - MSI-X is enabled on both sides with ``EVENT_VECTOR`` set to 11. The input of B is first sampled from 16 cycles before to 16 after that of A (every even gap, and 1, 3 and 5 cycles either way), each event a link down, hot reset or FLR drawn at random, and both are released 80 cycles after the later one. Both hosts must read the event of the side sampled first in ``CONT_CAUSE`` (A's at gap 0) with bit 30 clear, and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. The side that fails first must get no MSI-X write of ``EVENT_VECTOR``, and the other none at gaps of 3 cycles or less. At larger gaps the other side may get one or none, because its vector is dropped by its own event unless it has started.
+     - MSI-X is enabled on both sides with ``EVENT_VECTOR`` set to 11. The input of B is first sampled from 16 cycles before to 16 after that of A (every even gap, and 1, 3 and 5 cycles either way), each event a link down, hot reset or FLR drawn at random, and both are released 80 cycles after the later one. Both hosts must read the event of the side sampled first in ``CONT_CAUSE`` (A's at gap 0) with bit 30 clear, and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. The side that fails first must get no MSI-X write of ``EVENT_VECTOR``, and the other none at gaps of 3 cycles or less. At larger gaps the other side may get one or none, because its vector is dropped by its own event unless it has started, but one threshold over the gaps must separate the two outcomes for each side and each kind of second event (a link down or hot reset, which can cut a vector that has started, or an FLR). The specification gives no cycle by which the vector starts, so a sweep that never reaches the interrupt is not a failure.
    * - ``test_far_event_while_answer_half_sent``
-     - Host A or B in turn reads 4 KB through window 0, answered in 16 completions of 256 bytes (80 beats) with TX backpressure of 0.5 on the near TX. The far side gets a link down, hot reset or FLR once the near TX has taken 1, 2, 20, 40, 60 or 79 beats of the answer, 18 rounds in all. The answer has started, so the read must end with its real data, 4,096 bytes in 16 completions, and the scoreboard must find nothing else on either TX. A round in which the first completion's header came after the event fails as a testbench error.
+     - Host A or B in turn reads 4 KB through window 0, answered in 16 completions of 256 bytes (80 beats) with random TX backpressure of 0.5 on the near TX. The far side gets a link down, hot reset or FLR once the near TX has taken 1, 2, 20, 40, 60 or 79 beats of the answer, 18 rounds in all. The answer has started, so the read must end with its real data, 4,096 bytes in 16 completions, and the scoreboard must find nothing else on either TX. A round in which the first completion's header came after the event fails as a testbench error.
    * - ``test_requester_event_during_flush_of_far_event``
-     - TX backpressure is 0.2. Host A has six 512-byte reads waiting at B's far completer, whose latency is 3,000 cycles, when B's link drops or B goes through a hot reset, in turn, so each read is owed one CA. Side A then gets a link down, hot reset or FLR, its input first sampled 0 to 64 cycles after B's (18 gaps). The scoreboard judges every answer on TX A against A's event. ``CONT_CAUSE`` must hold B's event (A's at gap 0), and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. Both hosts then re-arm.
+     - TX backpressure is 0.2. Host A has six 512-byte reads waiting at B's far completer, whose latency is 3,000 cycles, when B's link drops or B goes through a hot reset, in turn, so each read is owed one CA. Side A then gets a link down, hot reset or FLR, its input first sampled 0 to 64 cycles after B's (18 gaps). The scoreboard judges every answer on TX A against A's event. ``CONT_CAUSE`` must hold B's event (A's at gap 0), and ``CONT_STATUS`` must show contained, nothing armed and no side in reset once the flush has finished. Both hosts then re-arm. The sweep must reach both a round in which some answers were sent before A's event and a round in which none were, or it fails as a testbench error.
    * - ``test_doorbell_behind_window_write_at_source_event``
      - The host of one side sends a 256-byte window write toward the other side and rings doorbell 6 there behind it, and its own side fails (link down of A, hot reset of B, FLR of A) at offsets +1 to +24 from the doorbell's last beat. Offsets +1, 2, 3, 4, 6, 10, 16 and 24 run again with no posted header credit at the live TX until 6 cycles after the input changes. The window write may arrive once at most. A doorbell applied must give exactly one MSI-X write, after the window write on the live TX, and it must not be applied at +2 and below, without its window write, or in a round without credit, where the window write must not arrive either. ``CONT_DROPPED`` must count exactly the writes that had left the failed side's receive pipeline before the event and were lost (the window write leaves it 3 cycles after its last beat, the doorbell 4). ``EVENT_VECTOR`` must be sent once, and each event must reach both a round in which neither the data nor the doorbell arrives and one in which both do.
    * - ``test_first_write_around_reset_end``
      - A link down, hot reset or FLR of each side is held for 80 cycles, and the failed host presents a one-DW BAR0 write of ``RID_CTRL`` from three cycles before to four after the cycle in which the input returns. RX must take it only after the edge that samples the return. After re-enumeration ``ERR_CAUSE`` must show cause 4 (Memory Space Enable clear), ``ERR_HDR0`` the first DW of the write's header, and ``CNT_REFUSED`` 1.
    * - ``test_record_clear_with_ingress_write_behind``
-     - The bridge stays contained throughout. The live host writes ``CONT_CAUSE`` bit 31 with a 64-byte window write right behind it, and the other side fails (link down of B, FLR of A) at offsets -4 to +12 from the clear's last beat. ``CONT_HDR`` must hold the write's header or zero, and bit 30 must show which. When the clear comes first (offset -1 and above), the record must show the new event. ``CONT_HDR`` must then hold the write if RX took its last beat at or after the edge the event is acted on, and must be zero if the write left the receive pipeline more than 2 cycles before that edge. Between the two either outcome is accepted, with one threshold over the offsets. When the clear comes later, the record must read empty.
+     - The bridge stays contained throughout. The live host writes ``CONT_CAUSE`` bit 31 with a 64-byte window write right behind it, and the other side fails (link down of B, FLR of A) at offsets -4 to +12 from the clear's last beat. ``CONT_HDR`` must hold the write's header or zero, and bit 30 must show which. When the clear comes first (offset -1 and above), the record must show the new event. ``CONT_HDR`` must then hold the write if RX took its last beat at or after the edge the event is acted on, and must be zero if the write left the receive pipeline more than 2 cycles before that edge. Between the two either outcome is accepted, with one threshold over the offsets. When the clear comes later, the record must read empty with bit 30 clear and ``CONT_HDR`` zero. ``CONT_DROPPED`` is cleared before each round and must read exactly 1 after it, for the window write dropped at ingress.
 
 Design review findings
 ----------------------
