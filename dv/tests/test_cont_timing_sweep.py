@@ -630,9 +630,9 @@ async def beats_taken(env, side, count, what):
 @with_context
 async def test_far_event_while_answer_half_sent(dut):
     """A host reads 4 KB through its window (sixteen completions of 256 bytes, 80 beats) with its TX paused at
-    random in half the cycles, and the far side gets a link down, hot reset or FLR while the answer leaves: after its first
-    header, or its 2nd, 20th, 40th, 60th or 79th beat. The answer's first completion has started, so the read
-    finishes with its real data, whole and in order, and the scoreboard finds nothing else on either TX."""
+    random in half the cycles, and the far side gets a link down, hot reset or FLR while the answer leaves: after
+    its first header, or its 2nd, 20th, 40th, 60th or 79th beat. The answer's first completion has started, so the
+    read finishes with its real data, whole and in order, and the scoreboard finds nothing else on either TX."""
     env = await start(dut, "far_event_mid_answer_sorrel", watchdog=1_500_000, tx_pause=0, rx_gaps=0)
     problems = []
     number = 0
