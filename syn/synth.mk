@@ -268,6 +268,9 @@ foreach path $input_paths {
     set deepest_cells $count
   }
 }
+# Path ends do not outlive the next search, so the deepest path's ends are kept as pins
+set deepest_from [get_property $deepest_input startpoint]
+set deepest_to [get_property $deepest_input endpoint]
 set handle [open $summary_file a]
 foreach {label path} [list "worst input path" $worst_input "deepest input path" $deepest_input] {
   puts $handle [format "%s: %.1f ps, %d cells, %s -> %s (of %d endpoints from inputs)" $label \
@@ -283,8 +286,7 @@ report_checks -corner $corner -path_delay max -group_path_count 3 -endpoint_path
   -fields {fanout cap slew} -digits 1 >> $report
 report_checks -corner $corner -path_delay max -from [all_inputs -no_clocks] -group_path_count 1 \
   -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report
-report_checks -corner $corner -path_delay max -to [get_property $deepest_input endpoint] \
-  -from [get_property $deepest_input startpoint] -digits 1 >> $report
+report_checks -corner $corner -path_delay max -to $deepest_to -from $deepest_from -digits 1 >> $report
 
 # CHECKS
 set handle [open $report a]
