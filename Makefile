@@ -35,7 +35,7 @@ help:
 	@echo "make -k lint elab formal mutants test coverage    CI checks"
 	@echo "make test MODULE=test_x [TESTCASE=name] [WAVES=1]"
 	@echo "make coverage    after make test, or after it on the same command line"
-	@echo "make formal | model | synth | pnr | mutants [MUTANTS='m01 m02'] | clean"
+	@echo "make formal | model | synth | synth-timing | pnr | mutants [MUTANTS='m01 m02'] | clean"
 	@echo "make pnr-report | gate-x [GATE_STAGE=synth] | gate-x-top | gate-top    after make pnr or make synth"
 
 # LINT

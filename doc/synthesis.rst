@@ -519,6 +519,7 @@ Running
 .. code-block:: text
 
    make synth                      synthesis and slow-corner timing, fails on negative slack
+   make synth-timing               the timing alone again, on the netlist of make synth
    make pnr                        layout of every unit, outside CI
    make pnr PNR_DESIGNS=tnb_egr    layout of one unit
    make pnr-unit-tnb_egr PNR_STAGE=cts

@@ -21,7 +21,7 @@ PNR_PARAMS_tnb_npt ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
 # The last flow stage of make pnr-unit-<unit> (cts to read the insertion delay only)
 PNR_STAGE ?= finish
 
-.PHONY: synth pnr pnr-report pnr-timing pnr-latency syn-flow-check
+.PHONY: synth synth-timing pnr pnr-report pnr-timing pnr-latency syn-flow-check
 
 syn-flow-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -34,11 +34,15 @@ $(SYN_DIR)/timing.tcl: syn/synth.mk | $(SYN_DIR)
 	$(file >$@,$(value SYN_TIMING_TCL))
 
 # Synthesis of the full design, then setup timing at the slow corner by unit
-synth: syn-flow-check $(SYN_DIR)/timing.tcl
+synth: syn-flow-check
 	@start=$$(date +%s); \
 	$(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1 \
 	  || { tail -n 40 $(SYN_DIR)/synth.log; echo "synth: FAILED ($(SYN_DIR)/synth.log)"; exit 1; }; \
 	echo "synth: flow synthesis step took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory synth-timing
+
+# The timing alone, on the netlist that make synth left
+synth-timing: syn-flow-check $(SYN_DIR)/timing.tcl
 	@start=$$(date +%s); rm -f $(SYN_REPORTS)/tnb_timing_*; \
 	TNB_UNITS="$(SYN_UNITS)" TNB_REPORTS=$(SYN_REPORTS) \
 	  $(SYN_FLOW) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=tnb_timing \
