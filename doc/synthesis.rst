@@ -115,7 +115,7 @@ The spread within one unit at one corner is 8.0 ps (``tnb_cont`` at BC) to 59.6 
 Results
 -------
 
-All figures in this section were measured by ``make synth`` on commit 86f9994, which has the TX register slice, the registered recall check, the configuration requests held through an Initiate FLR and the egress stall drop. Later commits changed the TX discard flag and the owed start of ``tnb_egr`` (a61bac1, 62ca6e0) and the dropped-write counter of ``tnb_cont`` (83757f9), and were not synthesized at full size. The run had the port delays of the previous SDC, on the ideal edge of ``i_clk`` with no latency, so its input paths had more setup slack and its output paths less than ``port_clk`` now gives. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic. The previous run, on a design without those changes, gave 632,249 cells and 94.1 ps.
+All figures in this section were measured by ``make synth`` (the timing by ``make synth-timing`` on its netlist) on the RTL of commit fb0ce20, with the SDC of commit dd29156. The RTL of this release differs from it in one condition of ``tnb_cont``, where a header is recorded only with an event (f14ed53). Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
 
 .. list-table::
    :header-rows: 1
@@ -123,23 +123,21 @@ All figures in this section were measured by ``make synth`` on commit 86f9994, w
    * - figure
      - value
    * - cells, macros included
-     - 662,088
+     - 691,999
    * - macros
      - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 138,354.0 µm², of which 51,735.4 µm² are macros
-   * - registers
-     - 96,069 flops in the units, and 136 without a name
+     - 142,238.0 µm², of which 51,735.4 µm² are macros
    * - worst setup slack
-     - 175.8 ps
+     - 223.9 ps
    * - failing endpoints
      - 0
+   * - every endpoint constrained with the reset cut lifted
+     - yes
    * - synthesis run time
-     - 3,271 s for the flow's synthesis step, most of it in abc (wall clock on a shared machine)
-   * - timing run time
-     - 130 s
+     - 7,196 s for the flow's synthesis step, most of it in abc (wall clock on a machine that was also running two layouts and simulations)
 
-No path fails. The worst path of each unit is listed below, with the start and end from the report.
+No path fails. The worst path of each unit is listed below, with the start and end from the report. 148 registers came out of synthesis without a name, and the report attributes each to the unit of the worst endpoint it drives.
 
 .. list-table::
    :header-rows: 1
@@ -148,183 +146,113 @@ No path fails. The worst path of each unit is listed below, with the start and e
      - slack (ps)
      - cells
      - start and end
-   * - ``u_cont``
-     - 175.8
-     - 23
-     - ``i_a_link_up`` to ``u_cont.o_dropped[11]``
-   * - ``u_npt_ba``
-     - 262.6
-     - 30
-     - ``u_rx_a.u_route.o_hdr[72]`` to ``u_npt_ba.u_tags.due_slot_r[267]``
    * - ``u_npt_ab``
-     - 277.5
-     - 29
-     - ``u_npt_ab.u_tags.checked_head_r[0]`` to ``u_npt_ab.u_tags.due_slot_r[491]``
+     - 223.9
+     - 30
+     - ``u_npt_ab.u_tags.release_head_r[0]`` to ``u_npt_ab.u_tags.due_slot_r[251]``
+   * - ``u_npt_ba``
+     - 227.8
+     - 30
+     - ``u_rx_a.u_route.o_hdr[72]`` to ``u_npt_ba.u_tags.due_slot_r[439]``
    * - ``u_ord_ab``
-     - 303.0
-     - 23
-     - ``i_b_tx_tready`` to ``u_ord_ab.o_p_hdr_free[0]``
-   * - ``u_ord_ba``
-     - 305.4
-     - 25
-     - ``i_a_link_up`` to ``u_ord_ba.o_p_hdr_free[0]``
-   * - ``u_egr_a``
-     - 361.2
-     - 22
-     - ``u_egr_a.u_post.part2_base_r[7]`` to ``u_egr_a.u_post.part2_address_r[63]``
+     - 336.6
+     - 29
+     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to ``u_ord_ab.u_np_queue.u_ptr.o_rd_ptr[4]``
    * - ``u_egr_b``
-     - 379.1
-     - 22
-     - ``u_egr_b.u_post.part2_base_r[7]`` to ``u_egr_b.u_post.part2_address_r[63]``
-   * - ``u_cfg_a``
-     - 411.0
-     - 24
-     - ``u_rx_a.u_output.pipe_valid_r[2]`` to ``u_cfg_a.u_regs.counter_r[0][18]``
+     - 336.6
+     - 29
+     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to a register without a name
+   * - ``u_ord_ba``
+     - 359.2
+     - 28
+     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to ``u_ord_ba.u_cpl_queue.u_ptr.o_count[6]``
    * - ``u_cfg_b``
-     - 460.3
-     - 25
-     - ``u_rx_b.u_output.pipe_first_r[2]`` to ``u_cfg_b.u_regs.counter_r[2][0]``
-   * - ``u_xlat_b``
-     - 588.6
-     - 25
-     - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[0]``
-   * - ``u_rx_b``
-     - 620.6
-     - 23
-     - ``u_cont.o_fail[1]`` to ``u_rx_b.u_output.u_grant.np_free_r[5]``
-   * - ``u_rx_a``
-     - 634.7
-     - 22
-     - ``u_rx_a.s1_hdr_r[27]`` to ``u_rx_a.u_output.u_grant.np_free_r[5]``
-   * - ``u_xlat_a``
-     - 638.9
-     - 25
-     - ``u_rx_a.u_route.s2_dw0[31]`` to ``u_xlat_a.flop_rdata_r[32]``
+     - 374.2
+     - 24
+     - ``u_rx_b.u_output.pipe_valid_r[2]`` to ``u_cfg_b.u_regs.counter_r[0][18]``
+   * - ``u_cfg_a``
+     - 405.0
+     - 29
+     - ``u_cfg_a.o_reg_read_dw[5]`` to ``u_cfg_a.u_cplq.u_cpl_fifo.entry_r[1][34]``
    * - ``u_msg_b``
-     - 720.1
-     - 16
-     - ``i_b_tx_tready`` to ``u_msg_b.pba_r[27]``
+     - 450.6
+     - 27
+     - a register without a name to ``u_msg_b.spad_r[1][169]``
+   * - ``u_egr_a``
+     - 463.0
+     - 23
+     - a register without a name to ``u_egr_a.u_read.piece_address[12]``
+   * - ``u_rx_a``
+     - 467.1
+     - 27
+     - ``u_cont.link_reset_r[0]`` to ``u_rx_a.u_output.u_grant.np_free_r[5]``
+   * - ``u_rx_b``
+     - 470.8
+     - 25
+     - ``u_rx_b.held_valid_r[0]`` to ``u_rx_b.u_output.u_grant.loc_free_r[5]``
    * - ``u_msg_a``
-     - 721.2
-     - 16
-     - ``i_a_link_up`` to ``u_msg_a.pba_r[31]``
+     - 472.8
+     - 25
+     - a register without a name to ``u_msg_a.spad_r[0][211]``
+   * - ``u_xlat_b``
+     - 572.2
+     - 26
+     - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[0]``
+   * - ``u_cont``
+     - 641.7
+     - 21
+     - ``u_cont.drop_r[1]`` to ``u_cont.o_dropped[1]``
+   * - ``u_xlat_a``
+     - 646.6
+     - 26
+     - ``u_rx_a.u_route.s2_dw0[31]`` to ``u_xlat_a.flop_rdata_r[0]``
    * - top-level registers
-     - 910.7
-     - 16
+     - 843.4
+     - 19
      - two registers without a name
    * - ``outputs``
-     - 928.3
-     - 3
-     - ``i_b_link_up`` to ``o_b_rx_tready``
+     - 867.3
+     - 4
+     - ``i_a_hot_reset`` to ``o_a_tx_tvalid``
 
-The TX ready input no longer reaches the egress decision, the read-piece grant or the tag tracker. It loads the TX register slice and the started pulses only. Input ports still reach deep logic, though. The link-state inputs reach the dropped-write counter of ``tnb_cont`` (23 cells, the worst path at 175.8 ps) and the header room of ``tnb_ord`` (25 cells), and ``i_b_tx_tready`` reaches the header room of ``tnb_ord`` through the started pulse and the posted retire (23 cells). The architecture wants an input port to reach only a shallow gate and flops, so these are the next paths to take out.
+The worst paths are inside the tag tracker, from the head release to the due slots. The deepest path from an input port runs from ``i_a_fc_pd_limit[0]`` into the data credit sums of ``tnb_egr`` (21 cells, 569.8 ps), and the worst by slack from ``i_a_fc_cpld_limit[0]`` to the same sums (19 cells, 562.1 ps), out of 4,876 endpoints that inputs reach. The early event of ``tnb_cont`` (``o_event_early``) into the grant block of both egress arbiters is not among the worst paths of ``u_egr_a`` or ``u_egr_b``, so it has at least 336.6 ps here.
 
 Caveats
 -------
 
 - There are no wire parasitics before placement. The deepest paths have about 20 cells, and wire delay on the 512-bit buses will take part of the margin.
-- 136 registers came out of synthesis without a name. The report attributes each one to the unit of the worst endpoint it drives and lists them.
-- With the reset cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true. The reset-path figures of the earlier run were not taken again.
+- With the reset cut lifted, every endpoint is constrained, and ``make synth`` fails if that stops being true.
 - The fast-corner libraries of the platform differ from the slow ones on the XOR and half-adder arcs, and the single-corner macro libraries are read only once for both corners. Both give warnings when the corners are loaded. Only the slow corner is used here.
 - ``make synth`` analyzes neither hold nor the fast corner, and power was not analyzed. Layout and the gate-level checks below cover the units.
 
 Layout
 ------
 
-``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same port clock and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
+``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same reference flop rule, skew and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
 
 - Every net is routed and the detailed router reports no violation.
 - No setup or hold slack is negative at the slow (``WC``) or the fast (``BC``) corner, with the parasitics that OpenRCX extracts in the finish stage and a propagated clock.
 - A path from ``i_rst_n`` is timed.
-- The unit was timed with the latency of ``port_clk`` that ``syn/constraint.sdc`` has now.
+- The unit was timed with the ``port_skew`` that ``syn/constraint.sdc`` has now.
 
 The target adds three things to the stock flow, the last two through the flow's own hooks:
 
 - After floorplan the target appends ``unset_path_exceptions -setup -hold -from [get_ports {i_rst_n}]`` to the floorplan SDC, which the placement stages read. The SDC written after clock tree synthesis (``4_cts.sdc``) no longer has the false path, so the reset is timed from placement on.
-- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once, and stops with an error (``RSZ-0060``) at 20 % added buffers. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises that limit to the tool's maximum of 100 %, because ``tnb_cont`` needs more. Its clock tree is short (73.3 to 81.3 ps at the fast corner) while ``port_clk`` captures its outputs as late as the latest flop of ``tnb_cfg`` (324.5 ps), and its outputs come straight from flops, so every output path is padded for hold. In its clock tree synthesis stage with a latency of 150 to 230 ps, ``tnb_cont`` stopped at the 20 % limit with 337 buffers and -91.6 ps of hold slack left. The platform's hold cells (``HB1xp67`` to ``HB4xp67``) stay out of use, as the platform sets. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
-- ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner over both clocks, the number of failing endpoints, the reset check, the latency of ``port_clk`` in force and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
+- The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once, and stops with an error (``RSZ-0060``) at 20 % added buffers. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises that limit to the tool's maximum of 100 %. Every input that reaches a flop directly and every output that comes straight from one is padded for the skew, and ``tnb_egr`` took 6,347 hold buffers (10.6 % of its area) in its clock tree synthesis stage. The platform's hold cells (``HB1xp67`` to ``HB4xp67``) stay out of use, as the platform sets. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
+- ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner over both clocks, the number of failing endpoints, the reset check, the skew and reference flop of the port delays in force and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
 
-``make pnr-latency`` reads the clock tree insertion delay of every unit in ``PNR_DESIGNS`` whose clock tree synthesis has run (``make pnr-unit-<unit> PNR_STAGE=cts`` stops there), at both corners, with the earliest and the latest sink. ``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, when the router's log and report disagree on the number of violations, and when a unit was timed with another port clock latency than the SDC's. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run, with the latency of ``port_clk`` that ``syn/constraint.sdc`` has at that time.
+``make pnr-latency`` reads the clock tree insertion delay of every unit in ``PNR_DESIGNS`` whose clock tree synthesis has run (``make pnr-unit-<unit> PNR_STAGE=cts`` stops there), at both corners, with the earliest and the latest sink. ``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, when the router's log and report disagree on the number of violations, and when a unit was timed with another ``port_skew`` than the SDC's. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run, with the port delays that ``syn/constraint.sdc`` sets at that time.
 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC, ``tnb_cont`` was laid out on commit 2c3bfb7, whose ``tnb_cont`` RTL is that of this release, by ``make pnr-unit-tnb_cont`` and read back with ``make pnr-report``. It is placed at 20 % utilization (``syn/config.mk``), and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) in every unit. This was the second attempt at the unit under this SDC, and it misses hold at the fast corner by 4.1 ps. ``tnb_xlat``, whose RTL has not changed since, was laid out on commit 4550828, before the margin was added, and misses hold at the fast corner by 26.2 ps.
+Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named below and read back with ``make pnr-report``. Their RTL is that of this release. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - cells
-     - buffers
-     - area (µm²)
-     - utilization
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - reset path
-     - routed
-     - router violations
-   * - ``tnb_cont``
-     - 7,291
-     - 4,364
-     - 811.1
-     - 34.6 %
-     - 10.0
-     - 31.7
-     - 434.5
-     - -4.1 (5 endpoints)
-     - timed
-     - yes
-     - 0
-   * - ``tnb_xlat``
-     - 11,453
-     - 1,478
-     - 2,778.6
-     - 40.4 %
-     - 217.6
-     - 13.2
-     - 660.8
-     - -26.2 (110 endpoints)
-     - timed
-     - yes
-     - 0
-
-The five failing endpoints are the outputs ``o_hdr[49]``, ``o_hdr[63]``, ``o_hdr[50]``, ``o_hdr[54]`` and ``o_hdr[55]`` (-4.1 to -0.2 ps), which come straight from flops and which ``port_clk`` captures at its maximum latency of 324.5 ps, the latest sink of ``tnb_cfg`` at WC, while the unit's own clock reaches its flops at about 64 to 74 ps at BC. The worst setup path at WC runs from ``i_b_init_flr`` to ``o_event_early``, an output decoded from the registered inputs for the egress, with 10.0 ps. Detailed routing took 19 minutes and 3.1 GB. The 110 failing endpoints of ``tnb_xlat`` are outputs too, led by ``o_table_hit[0]`` (-26.2 ps) and the segment base bits ``o_seg_base`` read from its macros (-22.6 ps and less), all captured by ``port_clk`` at 324.5 ps. Its detailed routing took 91 minutes and 4.4 GB. The first attempt, on commit 50aacaf at 40 % utilization and without the margin, failed in global routing, where detailed placement could not place the 531 hold buffers that repair added after global routing (``DPL-0036``). A run of the older ``tnb_cont`` RTL (1,215 cells after synthesis) at 20 % utilization without the margin routed with no violation and missed hold at BC by 15.9 ps on 103 endpoints.
-
-``tnb_egr`` (27,995 cells after synthesis) was laid out on commit 59b1ff9, its first run under this SDC, and failed in clock tree synthesis. Hold repair found 4,694 failing endpoints, the worst at -223.3 ps on ``o_marker_data``, which ``tnb_egr_post`` drives straight from the input ``i_pld_data``, so the whole port latency range has to be padded at the unit's boundary. Repair grew the unit by 43.9 % to 55,696 cells, left -7.3 ps within its 20 ps margin after 1,336 s, and detailed placement then could not place one of its buffers (``DPL-0036``). At the top level that path runs from the payload FIFO of ``tnb_ord`` through the egress to ``tnb_msg`` between flops. ``tnb_rx`` (13,410 cells after synthesis) was laid out on commit 2ba69fa, its first run under this SDC, and failed in global routing with congestion (``GRT-0116``). Hold repair after global routing had grown it by 52.8 % and still left -86.1 ps on ``o_cpl_beat_data[60]``, an output of the completion data path toward the tag tracker. ``tnb_cfg``, ``tnb_msg``, ``tnb_ord`` and ``tnb_npt`` were not laid out on the current RTL.
-
-The hold repair of the clock tree synthesis stage with the final range gave the figures below for two units of commit 86bc774, from the stage's log.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - endpoints failing hold before repair
-     - worst hold slack before repair (ps)
-     - after repair (ps)
-     - area added
-   * - ``tnb_rx``
-     - 2,707
-     - -180.9 (``o_np_desc[10]``)
-     - +0.006
-     - 64.1 %
-   * - ``tnb_xlat``
-     - 385
-     - -129.7 (``o_table_rdata[14]``)
-     - -73.1 (``o_table_hit[1]``)
-     - 2.0 %
-
-The repair after global routing met hold on ``tnb_xlat`` with 160 more buffers (+0.29 ps). Its worst path before that ran from the flop ``o_table_hit[1]`` straight to its port, which ``port_clk`` captures at 324.5 ps for hold, about 160 to 210 ps after the unit's own clock reaches its flops at BC.
-
-The figures below were measured under the previous SDC, whose port delays referred to the ideal edge of ``i_clk`` with a minimum of 0, by ``make pnr`` (units run one at a time with ``make pnr-unit-<unit>``) and read back with ``make pnr-report``, on the RTL of commit 4afeb6f. The flow commit is the one whose ``syn/`` the unit was laid out with. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - flow commit
+     - commit
      - cells
      - buffers
      - area (µm²)
@@ -337,69 +265,50 @@ The figures below were measured under the previous SDC, whose port delays referr
      - routed
      - router violations
    * - ``tnb_rx``
-     - 812c12b
-     - 20,126
-     - 10,061
-     - 2,563.5
-     - 56.9 %
-     - 346.0
-     - 55.9
-     - 728.7
-     - 25.7
-     - timed, 562.3
+     - 488648d
+     - 18,826
+     - 5,822
+     - 2,720.7
+     - 48.2 %
+     - 180.3
+     - 50.4
+     - 772.4
+     - 15.6
+     - timed
      - yes
      - 0
-   * - ``tnb_cont``
-     - 6ff7aba to clock tree synthesis, a1861c4 from global routing on
-     - 2,527
-     - 1,343
-     - 269.4
-     - 62.0 %
-     - 907.0
-     - 12.2
-     - 1,174.7
-     - 4.1
-     - timed, 1,041.0
-     - yes
-     - 0
-
-The worst setup path of ``tnb_rx`` runs from ``i_func_reset`` to the output ``o_pld_commit``. Of its 20,126 cells, 10,061 are buffers of timing repair, 7,354 of them inserted for hold after clock tree synthesis, and its detailed routing took 73 minutes and 5.5 GB. The worst setup path of ``tnb_cont`` runs from ``i_a_cause_clear`` to ``o_hdr[1]``. Its hold is met with 1,343 buffers against 1,179 cells of logic. Its clock tree synthesis ran with the buffer limit raised but before the hold cells were allowed, and it met hold without them. A run wholly on 6ff7aba gave the same figures within 0.3 ps.
-
-Three units were stopped during detailed routing to keep the runs within their share of the machine's memory, and ``tnb_msg`` was not laid out with this flow. The figures below are the flow's own after global routing (``5_1_grt.json``), with estimated parasitics and the worst slack over both corners. They are not sign-off figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - flow commit
-     - cells
-     - area (µm²)
-     - utilization
-     - worst setup slack (ps)
-     - worst hold slack (ps)
-   * - ``tnb_xlat``
-     - a1861c4
-     - 10,887
-     - 2,748.0
-     - 39.9 %
-     - 70.7
-     - 6.5
-   * - ``tnb_cfg``
-     - 812c12b (hold repair of clock tree synthesis with ``BUFx2`` only), a1861c4 after it
-     - 33,854
-     - 4,224.5
-     - 46.2 %
-     - 18.9
-     - 26.9
    * - ``tnb_egr``
-     - a1861c4
-     - 28,789
-     - 3,866.2
-     - 53.6 %
-     - 6.1
-     - 19.6
+     - dd29156
+     - 36,752
+     - 9,715
+     - 4,822.4
+     - 47.6 %
+     - 134.3
+     - 74.5
+     - 603.2
+     - 13.3
+     - timed
+     - yes
+     - 0
+   * - ``tnb_cont``
+     - 6432fd5
+     - 4,106
+     - 1,177
+     - 573.6
+     - 24.9 %
+     - 603.5
+     - 61.8
+     - 812.5
+     - 14.9
+     - timed
+     - yes
+     - 0
 
-The worst setup path of ``tnb_egr`` after global routing starts at ``i_pld_valid`` and ends at ``u_msix.u_stage.spare_r[109]``, through five ``HB4xp67`` hold cells (about 480 ps) that hold repair put on the same logic. The worst setup path of ``tnb_cfg`` starts at ``i_loc_req[144]`` and ends at ``u_regs.log_hdr_r[114]``, through fifteen ``BUFx2`` hold buffers. Both paths have a short branch from the same input that hold repair pads, and the padding sits where the long branch passes too. No path of a unit fails after global routing.
+- ``tnb_rx`` (13,410 cells after synthesis) found 880 endpoints failing hold in clock tree synthesis, the worst at -57.8 ps on the receive pipeline's data, and 3,047 buffers (8.9 % of its area) mended them. Its worst setup path runs from ``i_func_reset`` to the grant count ``np_free_r``. Detailed routing took 58 minutes and 6.1 GB.
+- ``tnb_egr`` (27,595 cells after synthesis) found 2,945 endpoints failing hold in clock tree synthesis, the worst at -39.5 ps, and 6,347 buffers (10.6 %) mended them. Its worst setup path at WC runs from ``i_fail`` to the MSI-X stage. Detailed routing took 97 minutes and 10.9 GB.
+- ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
+
+``tnb_cfg``, ``tnb_xlat``, ``tnb_msg`` and the reduced ``tnb_ord`` and ``tnb_npt`` have no layout under the current SDC. Under the earlier SDCs, whose port delays referred to the ideal edge of ``i_clk`` or to a virtual clock with a latency range spanning both corners, the older RTL of ``tnb_xlat`` (commit 4550828) routed with no violation and missed BC hold by 26.2 ps on outputs captured at the top of that range, ``tnb_cfg`` was stopped during detailed routing to save memory, and ``tnb_msg`` was never laid out with this flow.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
@@ -507,7 +416,14 @@ The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on 
      - 1 of 3
      - passed
 
-The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle). ``make gate-x-top`` has not been run, because ``make synth`` has not been run on the current RTL, which has the registered drop pulses of ``tnb_cont`` (83757f9) and the registered posted retire and unit sizes of ``tnb_ord`` and ``tnb_npt`` (c47fb29).
+The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle).
+
+``make gate-x-top`` was run on the netlist of ``make synth`` above (RTL of commit fb0ce20). Icarus compiled it in 85 s and simulated it in 102 s. It fails: 8 of the 12 control outputs are checked, and ``o_a_np_grant`` and ``o_b_np_grant`` are X from 8 cycles after reset to the end (244 unknown samples). Every other control output is known, and RX ready rises on both sides.
+
+- The X starts in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side, which the RTL resets. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone, in which the flop's output returns in both polarities (for bit 3 of side A, ``OA21x2 _0683356_`` with ``INVx1 _0683280_`` and ``AO221x1 _0683355_``). Under reset the next value reduces to Q and not Q, which is 0 in logic and stays X in simulation from an X start.
+- During the function reset that follows the global reset, the take-back count adds these bits into the free counts ``np_free_r`` and ``loc_free_r``, and the grant reads them once the function reset ends, 8 cycles after reset.
+- With the six flops forced to 0, or all to 1, during three reset cycles and then released, the check passes and both grants go high. Mixed values were not run.
+- About 4,900 other flops that synthesis gave a reset or clear are still X 60 cycles after reset (for example the read stamps of ``tnb_npt`` and the data credit counts of ``tnb_egr``). None of them reaches a checked control output in this run, and whether each is the same pessimism or data without a reset was not checked.
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
