@@ -313,7 +313,7 @@ Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
 
-The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, for each unit alone at full size. ``tnb_ord`` and ``tnb_npt`` are past the limit at full size, and their figures are from commit 4afeb6f.
+The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, for each unit alone at full size, on the commit named. ``tnb_ord`` and ``tnb_npt`` are past the limit at full size, and their figures are from commit 4afeb6f.
 
 .. list-table::
    :header-rows: 1
@@ -324,8 +324,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - macros
      - laid out
    * - ``tnb_rx``
-     - 86bc774
-     - 13,415
+     - 488648d
+     - 13,410
      - 0
      - yes
    * - ``tnb_xlat``
@@ -349,13 +349,13 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 0
      - yes
    * - ``tnb_egr``
-     - 86bc774
-     - 22,093
+     - dd29156
+     - 27,595
      - 0
      - yes
    * - ``tnb_cont``
-     - 86bc774
-     - 1,208
+     - 6432fd5
+     - 2,638
      - 0
      - yes
    * - ``tnb_msg``

@@ -51,9 +51,9 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.6 % of lines (3,454 of 3,468) and 99.3 % of branches (1,296 of 1,305) over `rtl/`, all 42 cover points hit (commit 308ea18) | `make test coverage` (doc/verification.rst, Coverage) |
-| synthesis on ASAP7 at 575 MHz, slow corner, before placement (commit 86f9994, see doc/synthesis.rst) | 662,088 cells with 42 macros, 138,354 µm², worst setup slack +175.8 ps, no failing endpoint, with the port delays of the previous SDC on the ideal clock edge | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC, whose port delays refer to the virtual clock `port_clk` with a latency of 73.3 to 324.5 ps (doc/synthesis.rst, Constraints), `tnb_cont` and `tnb_xlat` are routed with no router violation and positive setup slack at both corners and hold met at the slow corner, but miss hold at the fast corner by 4.1 ps on 5 outputs and by 26.2 ps on 110 outputs. Under the previous SDC, on the RTL of commit 4afeb6f, `tnb_rx` and `tnb_cont` met all of them (see Known issues) | `make pnr`, `make pnr-report` |
-| a netlist started from X leaves reset with every control output known | on the RTL of commit 4afeb6f, the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass. The full netlist was not checked | `make gate-x` |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit fb0ce20, see doc/synthesis.rst) | 691,999 cells with 42 macros, 142,238 µm², worst setup slack +223.9 ps, no failing endpoint, every endpoint constrained | `make synth` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_egr` and `tnb_cont` meet all of them, with hold slack of +13.3 ps or more at BC. `tnb_cfg`, `tnb_xlat`, `tnb_msg` and the reduced `tnb_ord` and `tnb_npt` have no layout under it (see Known issues) | `make pnr`, `make pnr-report` |
+| a netlist started from X leaves reset with every control output known | the full netlist of `make synth` fails: both NP grants stay X after reset through X-pessimism in the netlist (see Known issues). On the RTL of commit 4afeb6f the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass | `make gate-x-top`, `make gate-x` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -96,10 +96,11 @@ make -k lint elab formal mutants test coverage
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes of `PNR_PARAMS_tnb_ord` and `PNR_PARAMS_tnb_npt` in `syn/synth.mk` (eight tags for `tnb_npt`). Their layouts have not finished, and their clock tree insertion delays are not part of the latency range of `port_clk`.
-- Layout under the current SDC misses hold at the fast corner. `tnb_cont` (second attempt, at 20 % utilization and with a hold repair margin of 20 ps) misses by 4.1 ps on five outputs, and `tnb_xlat` (without the margin) by 26.2 ps on 110 outputs, all captured by `port_clk` at its maximum latency of 324.5 ps. Both are routed with no router violation, and every other slack is positive. `tnb_egr` failed in clock tree synthesis on its first run under this SDC, where hold repair of the feed-through from `i_pld_data` to `o_marker_data` (-223 ps before repair) grew the unit by 43.9 % and detailed placement could not place the last buffer. `tnb_rx` failed in global routing with congestion on its first run under this SDC, after hold repair had grown it by 52.8 % and left -86.1 ps. `tnb_cfg`, `tnb_msg`, `tnb_ord` and `tnb_npt` have no layout on the current RTL (doc/synthesis.rst, Layout results). The latency range of `port_clk` was read from clock tree synthesis runs of six units on commit 86bc774.
-- The latency range of `port_clk` spans both corners, from 73.3 ps (the earliest sink of `tnb_cont` at BC) to 324.5 ps (the latest of `tnb_cfg` at WC), because OpenSTA takes no corner for a clock latency and the flow reads one SDC for both corners. A port path whose flop in the bridge has a short clock tree still needs up to 251 ps of hold padding. In the clock tree synthesis stage of `make pnr-unit-tnb_rx` with this range, hold repair grew the unit's area by 64 %, and in that of `tnb_xlat` it left -73 ps on `o_table_hit[1]`, which the repair after global routing met. The flow's limit of 20 % added buffers stays raised to 100 %, because `tnb_cont` needs more: its outputs come straight from flops on a clock tree of 73 to 81 ps at BC, and with a provisional range of 150 to 230 ps it stopped at the limit with 337 buffers and -91.6 ps of hold. The platform's hold cells are no longer allowed, and whether `tnb_egr` meets hold without them is not known yet (doc/synthesis.rst, Layout).
-- The top-level test on the netlist (`make gate-top`) and the reset check of the full netlist (`make gate-x-top`) have not been run, because no full netlist of the current RTL was made. A `make synth` started on commit f3b152f was still in the flow's ABC mapping after 100 minutes, on a machine that was also running layouts and `.ci/run`, and was stopped. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
+- `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes of `PNR_PARAMS_tnb_ord` and `PNR_PARAMS_tnb_npt` in `syn/synth.mk` (eight tags for `tnb_npt`). Neither reduced layout has been run to the end, under any SDC.
+- Under the current SDC only `tnb_rx`, `tnb_egr` and `tnb_cont` have been laid out, and they meet every layout limit. `tnb_cfg`, whose configuration space and completion queue changed, has not been laid out on this RTL or under this SDC, nor have `tnb_xlat`, `tnb_msg` and the reduced `tnb_ord` and `tnb_npt`. The older RTL of `tnb_xlat` routed under the previous SDC and missed BC hold by 26.2 ps on outputs, and `tnb_cfg` has never finished detailed routing (doc/synthesis.rst, Layout results).
+- The port delays of the SDC assume that the clock tree of the whole design is balanced, so that any two flops, in the bridge or in a controller, are clocked at most 60 ps apart at each corner (`port_skew`, the largest spread measured inside one unit, 59.6 ps in `tnb_cfg` at WC), and each port takes half of that skew. The delays refer to the unit's first flop by name. No clock tree of the whole design has been built, so the skew it would reach is not known. The units' own trees differed by up to 181 ps at WC (doc/synthesis.rst, Constraints).
+- `make gate-x-top` fails on the full netlist of `make synth`: `o_a_np_grant` and `o_b_np_grant` are X from 8 cycles after reset to the end of the check. The source is `unclassified_r[5:3]` of `tnb_rx_grant` on each side. ASAP7 has no flop with a synchronous reset, so synthesis merged the reset into the cone of the count, where the flop's output returns in both polarities and the next value reduces to Q and not Q, which is 0 in logic and X in simulation from an X start. The X reaches the free counts through the function reset's take-back and then the grant. With these six flops forced to 0, or to 1, during reset the check passes and both grants go high, so the RTL leaves reset correctly. About 4,900 other flops that synthesis gave a reset are still X 60 cycles after reset, none of them reaching a checked control output. No change to the netlist or the check was made.
+- `make gate-top`, the top-level test on the full netlist, has no result: no run on a netlist of the current RTL has finished. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE` on the build of `FREE_CLOCK=1`, whose wrapper clocks the bridge alone through the idle waits (doc/verification.rst, Long completion timeouts). It has no recorded result: the run started outside CI on commit 86bc774 at 03:23 was stopped unfinished after 2 hours 36 minutes, and at the 0.52 ms per cycle measured at 5,000 us its 32.3 million cycles take about 4.7 hours. The longest window that has finished at the top level is 5,000 us (`test_timeout_window_5000_us_both_modes`, passed, 3,234,755 cycles in 28 minutes). The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Tags in quarantine do not count as using a value. At the top level `test_read_timeout.test_third_value_after_both_quarantined` writes a third value with only quarantined tags left, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value with pieces outstanding on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
@@ -114,7 +115,9 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - An egress stall is raised only for a TLP that waits in an egress stage or the TX slice. If the only entries behind a write held in the middle of its TLP are peer writes, or writes queued behind them, the stall timer does not run until the write's last beat has been taken.
 - `tnb_cont` orders an arm write, a record clear and a `CONT_DROPPED` write with an event by a fixed lag of five cycles from the RX handshake of the write's last beat to its pulse at `tnb_cont` (`CONT_WRITE_LAG`). The lag is asserted at the top in every simulation (`a_a_cont_write_lag`, `a_b_cont_write_lag`), and a stage added on that path must change the value.
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
+- The reference model misses a far completion that an FLR discards in the receive pipeline, so the later parts of that read fail the Lower Address check at the bridge, which logs them (cause 9) while the model does not expect it. `test_reset_edges` therefore holds the failed side's far completions around each FLR.
+- Probes at the ports found points the specification leaves open, where the tests accept either outcome: the cycle by which the writes that an event drops are counted, against a `CONT_DROPPED` clear taken at or after the event; the time from a peer write leaving the receive pipeline to reaching the head of its queue; the cycle by which the event interrupt of a second side to fail must start; which waiting header is still sent on a TX whose credit returns within a few cycles of a link down, hot reset or FLR; and the containment bound when the live side's completion credit comes late.
 - The scoreboard leaves Transactions Pending (Device Status bit 21) open in configuration reads, because the model decodes a read before it knows when the pieces leave TX. Only `test_config.test_transactions_pending_while_a_piece_is_outstanding` checks the bit.
-- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+175.8 ps on commit 86f9994, with the port delays of the previous SDC). It has not been run on the RTL with the registered drop pulses of `tnb_cont` (83757f9) and the registered posted retire of `tnb_ord` (c47fb29), so the input paths it found on 86f9994 (the link-state inputs and `i_b_tx_tready` through 23 cells into `tnb_cont` and `tnb_ord`) have not been measured again. Nor has it timed the current RTL, where the early event of `tnb_cont` (`o_event_early`, decoded from its registered inputs and the Initiate FLR and stall pulses) reaches the grant block of both egress arbiters in the same cycle. That is the worst setup path of the `tnb_cont` layout (+10.0 ps at WC, between unit ports), and its length across three units at the top is not known. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
+- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+223.9 ps on the RTL of commit fb0ce20). Its synthesis step took 7,196 s, nearly all in abc, on a machine that was also running two layouts. The netlist predates one condition of `tnb_cont` (a header is recorded only with an event, f14ed53). Input ports still reach deep logic: the credit limit inputs reach the data credit sums of `tnb_egr` through 21 cells. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
 - `.ci/run` takes about 31 minutes here (1,851 s for the six checks on commit 308ea18, 208 passed, none failed, three skipped, on a machine that was also running two layouts and a synthesis), just past the half hour that CI aims at with coverage and formal, and the test stage alone is past ten minutes. The credit gate proof took 277 s of that run.
 - `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, and in `test_stamp_wait_70_writes_mid_timeouts` a real completion held in the descriptor pick behind synthesized answers reached `tnb_ord` 6 numbers behind the write numbering. No test reached a lag of 64, where the hold described in the formal line above would begin, because one-piece reads time out at most 18 to a wheel step (doc/verification.rst, Completion behind a burst of timeouts).
