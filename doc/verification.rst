@@ -16,7 +16,7 @@ The environment (``dv/tb``) builds one ``Env`` per test. It contains:
 
 Every TLP is built and parsed with the ``Tlp`` class of cocotbext-pcie, extended for message headers, so header encoding is checked against an independent implementation. Raw header DWs are used only for headers that class cannot build (reserved Fmt and Type values, TLP prefixes) and for beat counts that disagree with Length.
 
-Every simulation starts from random state (``+verilator+rand+reset+2``), with a seed derived from the module name. Each test names its own random seed (``"malformed_garnet"``, for example), so a run repeats exactly. Each test has a cycle watchdog in ``Env`` that fails it. Random backpressure on TX and random gaps on RX are on in every test except the three in ``test_perf.py`` that measure a target, where the figure would otherwise measure the testbench.
+Every simulation starts from random state (``+verilator+rand+reset+2``), with a seed derived from the module name. Each test names its own random seed (``"malformed_garnet"``, for example), so a run repeats exactly. Each test has a cycle watchdog in ``Env`` that fails it. ``Env.backpressure`` turns on random backpressure on TX and random gaps on RX, and most test modules call it. Tests that place an event or a request at a chosen cycle run without it or hold TX by hand, and so do the three tests in ``test_perf.py`` that measure a target, where the figure would otherwise measure the testbench.
 
 Expected values come from the reference model and, in the error, reset and performance tests, also from the specification directly: the completion for a refused request is built with ``Tlp.create_completion_for_tlp`` and the specification's byte count and lower address rules, and the logged header is the header the test drove, with DW 3 zero behind a 3 DW header.
 
