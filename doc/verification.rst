@@ -1278,7 +1278,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 308ea18, 208 passed, none failed, three skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 54fd56b, 250 passed, none failed, three skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -1288,11 +1288,8 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.6 % (3,454 of 3,468)
-     - 99.3 % (1,296 of 1,305)
-   * - ``tnb_npt_emit_heads.sv``
-     - 96.2 % (100 of 104)
-     - 97.4 % (37 of 38)
+     - 99.7 % (3,459 of 3,468)
+     - 99.5 % (1,299 of 1,305)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)
@@ -1300,16 +1297,14 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
    * - ``tnb_npt_tags.sv``
-     - 98.9 % (262 of 265)
-     - 96.7 % (118 of 122)
+     - 99.2 % (263 of 265)
+     - 98.4 % (120 of 122)
    * - ``tnb_cont.sv``
      - 99.1 % (217 of 219)
      - 98.4 % (60 of 61)
    * - ``tnb_npt_emit.sv``
      - 99.3 % (142 of 143)
      - 98.3 % (58 of 59)
-
-The drop release of a stranded read (``strand_drop`` in ``tnb_npt_emit_heads.sv``) was not reached in that run. ``test_cont_requester_mid_answer``, added after it, reaches it 28 times.
 
 Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 
