@@ -50,8 +50,6 @@ The clock ``i_clk`` has a period of 1,739 ps (575 MHz). Every other port has its
 - 20 % of the period (348 ps) covers the controller's clock-to-output or setup time and the wiring to the bridge.
 - ``i_rst_n`` has a false path. The synchronous reset reaches every control flop, the RAM write enables and the port handshake gates, and its net is buffered for that load only at placement. ``make pnr`` lifts this exception from the floorplan SDC on, so the reset is timed from placement onward.
 
-The previous SDC put the ports on a virtual clock whose latency spanned every unit at both corners (73.3 to 324.5 ps), because ``set_clock_latency`` takes no corner. At the fast corner that asked an output of a unit with a short tree to hold its value up to 251 ps past its own clock, and the hold buffers this took grew ``tnb_rx`` by 52.8 % and ``tnb_egr`` by 43.9 % until neither could be placed and routed (Layout results).
-
 The insertion delays below, from which ``port_skew`` was taken, were read by ``make pnr-latency`` (``report_clock_latency`` of OpenSTA) on the result of each unit's clock tree synthesis stage, ``make pnr-unit-<unit> PNR_STAGE=cts``, on the RTL of commit 86bc774. Those runs had a provisional latency of 150 to 230 ps in the SDC. ``tnb_cont`` stopped at the flow's limit of added hold buffers in that stage, so its figure comes from a run with the raised limit of ``syn/pnr_hold.tcl``. ``tnb_ord`` and ``tnb_npt`` were past the cell limit at this commit and have no figure.
 
 .. list-table::
