@@ -425,7 +425,7 @@ The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_i
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
-``make gate-top`` has not been run, for the same reason. The test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles, with 4 writes, 2 read pieces and 52 completions matched by the scoreboard. Since commit c47fb29 ``tnb_top`` passes the sizes of ``tnb_ord`` and ``tnb_npt`` down as parameters, so a netlist of the whole design at a reduced size could be made, but ``make gate-top`` reads the full netlist of ``make synth`` and no reduced one was made. At full size the netlist has about 632,000 cells. Icarus compiled ``tnb_npt`` (167,804 cells) in 10 s and ran 96 idle cycles in 9 s, so we expect the full netlist to compile in minutes and the 510 cycles to take well under an hour, but this has not been measured.
+``make gate-top`` was run on the netlist of ``make synth`` above with ``GATE_TOP_TIMEOUT=3600``. Icarus compiled it in 73 s. The simulation was stopped by that wall-clock limit after 3,541 s at 29,054 ns, about 16,700 cycles at 8.2 ns of simulated time per second, before the test's own watchdog of 40,000 cycles, and the test fails. It had not finished enumerating either side, where the test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles. The configuration reads of the enumeration wait for an NP grant, and ``make gate-x-top`` shows both grants X from the same start, but the run was not traced, so the cause is not shown.
 
 Running
 -------

@@ -100,7 +100,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - Under the current SDC only `tnb_rx`, `tnb_egr` and `tnb_cont` have been laid out, and they meet every layout limit. `tnb_cfg`, whose configuration space and completion queue changed, has not been laid out on this RTL or under this SDC, nor have `tnb_xlat`, `tnb_msg` and the reduced `tnb_ord` and `tnb_npt`. The older RTL of `tnb_xlat` routed under the previous SDC and missed BC hold by 26.2 ps on outputs, and `tnb_cfg` has never finished detailed routing (doc/synthesis.rst, Layout results).
 - The port delays of the SDC assume that the clock tree of the whole design is balanced, so that any two flops, in the bridge or in a controller, are clocked at most 60 ps apart at each corner (`port_skew`, the largest spread measured inside one unit, 59.6 ps in `tnb_cfg` at WC), and each port takes half of that skew. The delays refer to the unit's first flop by name. No clock tree of the whole design has been built, so the skew it would reach is not known. The units' own trees differed by up to 181 ps at WC (doc/synthesis.rst, Constraints).
 - `make gate-x-top` fails on the full netlist of `make synth`: `o_a_np_grant` and `o_b_np_grant` are X from 8 cycles after reset to the end of the check. The source is `unclassified_r[5:3]` of `tnb_rx_grant` on each side. ASAP7 has no flop with a synchronous reset, so synthesis merged the reset into the cone of the count, where the flop's output returns in both polarities and the next value reduces to Q and not Q, which is 0 in logic and X in simulation from an X start. The X reaches the free counts through the function reset's take-back and then the grant. With these six flops forced to 0, or to 1, during reset the check passes and both grants go high, so the RTL leaves reset correctly. About 4,900 other flops that synthesis gave a reset are still X 60 cycles after reset, none of them reaching a checked control output. No change to the netlist or the check was made.
-- `make gate-top`, the top-level test on the full netlist, has no result: no run on a netlist of the current RTL has finished. The test passes on the RTL in Verilator in 510 cycles (doc/synthesis.rst, Gate-level checks).
+- `make gate-top` fails on the full netlist of `make synth`. Its simulation was stopped by the one-hour wall-clock limit at 29,054 ns (about 16,700 cycles) without having finished the enumeration of either side, which takes 510 cycles for the whole test on the RTL in Verilator. The X NP grants found by `make gate-x-top` would hold back the configuration reads of the enumeration, which wait for a grant, but this run left no trace that shows it (doc/synthesis.rst, Gate-level checks).
 - `test_read_timeout.test_timeout_window_50000_us_both_modes` is marked skip in `make test`, because the 28.75 million cycles of a 50 ms timeout take hours of simulation. It runs when named with `TESTCASE` on the build of `FREE_CLOCK=1`, whose wrapper clocks the bridge alone through the idle waits (doc/verification.rst, Long completion timeouts). It has no recorded result: the run started outside CI on commit 86bc774 at 03:23 was stopped unfinished after 2 hours 36 minutes, and at the 0.52 ms per cycle measured at 5,000 us its 32.3 million cycles take about 4.7 hours. The longest window that has finished at the top level is 5,000 us (`test_timeout_window_5000_us_both_modes`, passed, 3,234,755 cycles in 28 minutes). The timeout at 1, 7 and 10 us runs in every `make test`. The timer wheel alone is checked at 50,000 us in every `make test` by `test_wheel.test_window_50000_us_early_and_late_in_a_slot`.
 - Pieces of up to two values of `CPL_TIMEOUT` are timed at once. After a third value is written while both are in use, new pieces keep the previous value until one of them has no piece left (the specification states this, Completion timeout). Tags in quarantine do not count as using a value. At the top level `test_read_timeout.test_third_value_after_both_quarantined` writes a third value with only quarantined tags left, and `test_wheel.test_two_wheels_and_a_third_value` checks a third value with pieces outstanding on the timer wheel alone.
 - A completion that arrives after its timed-out tag has left quarantine can meet a reused tag. The design and the tag model assume a far completer never answers more than one timeout period late.
