@@ -54,6 +54,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit fb0ce20, see doc/synthesis.rst) | 691,999 cells with 42 macros, 142,238 µm², worst setup slack +223.9 ps, no failing endpoint, every endpoint constrained | `make synth` |
 | layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_egr` and `tnb_cont` meet all of them, with hold slack of +13.3 ps or more at BC. `tnb_cfg`, `tnb_xlat`, `tnb_msg` and the reduced `tnb_ord` and `tnb_npt` have no layout under it (see Known issues) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | the full netlist of `make synth` fails: both NP grants stay X after reset through X-pessimism in the netlist (see Known issues). On the RTL of commit 4afeb6f the synthesis netlists of all eight units and the routed netlists of `tnb_rx` and `tnb_cont` pass | `make gate-x-top`, `make gate-x` |
+| the synthesized netlist passes one top-level test | fails on the full netlist of `make synth`: stopped by its wall-clock limit after about 16,700 cycles without finishing enumeration (see Known issues) | `make gate-top` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
