@@ -115,7 +115,7 @@ class Scoreboard:
             key = (int(outcome.completion.requester_id), outcome.completion.tag)
             self.completions[name].setdefault(key, deque()).append(outcome.completion)
             stale = self.reads[name].get(key)
-            if stale is not None and (stale.mode == "dropped" or stale not in self.open_reads):
+            if stale is not None and stale not in self.open_reads:
                 # The host took the tag of a read that was answered or dropped at an event again
                 del self.reads[name][key]
         for code in outcome.messages:
