@@ -129,7 +129,6 @@ module tnb_rx_grant
 
   assign total_nxt = total_r + ((i_classified && i_forwarded) ? TOTAL_W'(i_cost) : '0) -
       (i_cost_release_valid ? TOTAL_W'(i_cost_release) : '0);
-  assign unclassified_nxt = unclassified_r + GRANT_W'(give) - GRANT_W'(i_classified);
 
   // Reads of this side never hand their cost back after a function reset, so the total
   // starts again from zero. The grants kept through a stall reset stay in the unclassified
@@ -142,13 +141,29 @@ module tnb_rx_grant
     end
   end
 
+  // One add serves every case and the reset gates its sum. With an add per case, synthesis
+  // folded the reset into a select on the count's own bits, which stays X in a gate-level
+  // simulation started from X.
+  logic [GRANT_W-1:0] count_base;
+  logic [GRANT_W-1:0] count_step;
+
+  assign count_base = (i_func_reset && !keep) ? GRANT_W'(i_held) : unclassified_r;
+
+  always_comb begin
+    if (keep) begin
+      count_step = '0 - taken_back;
+    end else if (i_func_reset) begin
+      count_step = '0;
+    end else begin
+      count_step = GRANT_W'(give) - GRANT_W'(i_classified);
+    end
+  end
+
+  assign unclassified_nxt = count_base + count_step;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unclassified_r <= '0;
-    end else if (keep) begin
-      unclassified_r <= unclassified_r - taken_back;
-    end else if (i_func_reset) begin
-      unclassified_r <= GRANT_W'(i_held);
     end else begin
       unclassified_r <= unclassified_nxt;
     end
