@@ -423,6 +423,14 @@ The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_i
 - With the six flops forced to 0, or all to 1, during three reset cycles and then released, the check passes and both grants go high. Mixed values were not run.
 - About 4,900 other flops that synthesis gave a reset or clear are still X 60 cycles after reset (for example the read stamps of ``tnb_npt`` and the data credit counts of ``tnb_egr``). None of them reaches a checked control output in this run, and whether each is the same pessimism or data without a reset was not checked.
 
+The count now takes one add in every case. A base (the held requests in a function reset that takes the grants back, the count itself otherwise) and a step feed one adder, and the reset gates its sum, so the next value under reset no longer selects on the count's own bits. The full design has not been synthesized again, so ``make gate-x-top`` has not run on this RTL. We checked the flow's synthesis netlist of ``tnb_rx`` alone in two benches, that of ``make gate-x`` and the same with ``i_func_reset`` and ``i_link_reset`` held high through reset and for 8 cycles after it, as ``tnb_cont`` drives them.
+
+- Both benches pass, and every flop of ``tnb_rx_grant`` is known in the first cycle after reset and 9 and 60 cycles after it.
+- The ``tnb_rx`` netlist of the earlier form of the count fails the second bench, with ``o_np_grant`` X from 10 cycles after reset, and passes the first.
+- The flops of ``tnb_rx`` that are still X 60 cycles after reset are stage registers (``s0_hdr_r``, ``s1_data_r``, ``s2_op_r`` and others) that the RTL loads without a reset.
+
+``make gate-x`` holds the function and link reset inputs of each unit low, so it does not run the take-back of the function reset that follows the global reset. It cannot catch an X that, like this one, enters only through that take-back.
+
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
 ``make gate-top`` was run on the netlist of ``make synth`` above with ``GATE_TOP_TIMEOUT=3600``. Icarus compiled it in 73 s. The simulation was stopped by that wall-clock limit after 3,541 s at 29,054 ns, about 16,700 cycles at 8.2 ns of simulated time per second, before the test's own watchdog of 40,000 cycles, and the test fails. It had not finished enumerating either side, where the test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles. The configuration reads of the enumeration wait for an NP grant, and ``make gate-x-top`` shows both grants X from the same start, but the run was not traced, so the cause is not shown.
