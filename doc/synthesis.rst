@@ -370,9 +370,59 @@ Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP
 Gate-level checks
 -----------------
 
-``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. Every input other than the clock is held at 0, except the link-up inputs, and the reset is asserted for 32 cycles. The link-up inputs rise 4 cycles after the reset is released, so the outputs that the link state gates are checked with the function resets over. From the last cycle of reset on, for 128 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. On the full netlist the check also fails unless RX ready and the grant of both sides go high in that time, which shows that both sides left their function reset. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
+``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. The reset is asserted for 32 cycles. The link-up inputs rise 4 cycles after the reset is released, and the reset indications that ``tnb_cont`` gives a unit are driven as it drives them after a global reset (below). Every other input apart from the clock is held at 0. From the last cycle of reset on, for 128 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. On the full netlist the check also fails unless RX ready and the grant of both sides go high in that time, which shows that both sides left their function reset. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
 
-The results below were measured with ``make gate-x`` on flow commit ac9b1d7, on the RTL of commit 4afeb6f. Every unit passes. Icarus took at most 10 s to compile and 9 s to simulate a unit (``tnb_npt``). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run of 4afeb6f, checked with ``dv/gate/x_reset.py`` directly.
+``tnb_cont`` holds the function and link reset of both sides high through the global reset. It registers the link state and then the resets, so both fall together 2 cycles after the link-up inputs rise, 6 cycles after the reset is released. Its event, fail, epoch and containment outputs stay low, because no event can occur before a link has been up. The testbench of each unit holds the inputs below high from the start, releases them together after the sixth rising edge that follows the reset, and holds every other reset indication low. The microsecond tick of ``tnb_egr`` is held low as well, since the first tick of ``tnb_cont`` comes 575 cycles after reset, past the checked cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - inputs held high through reset and 6 cycles after it
+   * - ``tnb_rx``
+     - ``i_func_reset``, ``i_link_reset``
+   * - ``tnb_xlat``
+     - ``i_func_reset``
+   * - ``tnb_cfg``
+     - ``i_func_reset``, ``i_cont_status[5:4]`` (the function reset bits of ``CONT_STATUS``)
+   * - ``tnb_egr``
+     - ``i_func_reset``, ``i_link_reset``
+   * - ``tnb_msg``
+     - ``i_func_reset``
+   * - ``tnb_ord``, ``tnb_npt``
+     - none (their event and fail inputs stay low)
+
+The list is kept in ``dv/gate/x_reset.py``, and a unit missing from it, or a listed input missing from the netlist, fails the check. On ``tnb_cont`` itself the check also compares ``o_a_func_reset``, ``o_b_func_reset``, ``o_a_link_reset`` and ``o_b_link_reset`` with this schedule, and ``o_event``, ``o_event_early``, ``o_fail``, ``o_fail_link``, ``o_fail_stall``, ``o_epoch`` and ``o_contained`` with 0, so a change of its reset latency fails ``make gate-x``.
+
+The results below were measured with ``make gate-x GATE_STAGE=synth`` on the synthesis netlists of the layout runs of commit 4e3e792 (``tnb_rx``) and d1de6ae (``tnb_cfg`` and ``tnb_xlat``, whose RTL is the same in 4e3e792), and on a ``tnb_rx`` netlist of the earlier form of the count of unclassified grants (RTL of d1de6ae). Icarus took at most 4 s to compile and 4 s to simulate a unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - control outputs checked
+     - result
+   * - ``tnb_rx``
+     - 4e3e792
+     - 18 of 34
+     - passed
+   * - ``tnb_rx``
+     - d1de6ae
+     - 18 of 34
+     - failed, ``o_np_grant`` X from 8 cycles after reset to the end (121 unknown samples)
+   * - ``tnb_cfg``
+     - d1de6ae
+     - 8 of 17
+     - passed
+   * - ``tnb_xlat``
+     - d1de6ae
+     - 1 of 5
+     - passed
+
+The earlier ``tnb_rx`` netlist passes when its reset inputs are held low, and its grant goes X in the same cycle after reset as the grants of the full netlist below. No netlist of ``tnb_ord``, ``tnb_npt``, ``tnb_egr``, ``tnb_cont`` or ``tnb_msg`` of the current RTL was at hand, so they have not been checked with the reset indications driven, and the comparison of ``tnb_cont`` with the schedule has not run on a netlist. The same testbench, built by Verilator on the RTL of ``tnb_cont`` (which does not model X), passes, and it fails with 4 off-schedule samples on a copy of that RTL which takes the link reset from the second registered copy of the link state.
+
+With the reset inputs held low, the earlier form of the check passed on the synthesis netlists of every unit at commit 4afeb6f and on the routed netlists of ``tnb_rx`` and ``tnb_cont`` (flow commit ac9b1d7). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run, checked with ``dv/gate/x_reset.py`` directly.
 
 .. list-table::
    :header-rows: 1
@@ -423,13 +473,9 @@ The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_i
 - With the six flops forced to 0, or all to 1, during three reset cycles and then released, the check passes and both grants go high. Mixed values were not run.
 - About 4,900 other flops that synthesis gave a reset or clear are still X 60 cycles after reset (for example the read stamps of ``tnb_npt`` and the data credit counts of ``tnb_egr``). None of them reaches a checked control output in this run, and whether each is the same pessimism or data without a reset was not checked.
 
-The count now takes one add in every case. A base (the held requests in a function reset that takes the grants back, the count itself otherwise) and a step feed one adder, and the reset gates its sum, so the next value under reset no longer selects on the count's own bits. The full design has not been synthesized again, so ``make gate-x-top`` has not run on this RTL. We checked the flow's synthesis netlist of ``tnb_rx`` alone in two benches, that of ``make gate-x`` and the same with ``i_func_reset`` and ``i_link_reset`` held high through reset and for 8 cycles after it, as ``tnb_cont`` drives them.
+The count now takes one add in every case. A base (the held requests in a function reset that takes the grants back, the count itself otherwise) and a step feed one adder, and the reset gates its sum, so the next value under reset no longer selects on the count's own bits. The full design has not been synthesized again, so ``make gate-x-top`` has not run on this RTL. On the synthesis netlist of ``tnb_rx`` alone, with ``i_func_reset`` and ``i_link_reset`` held high through reset and for 8 cycles after it, every flop of ``tnb_rx_grant`` is known in the first cycle after reset and 9 and 60 cycles after it. The flops of ``tnb_rx`` that are still X 60 cycles after reset are stage registers (``s0_hdr_r``, ``s1_data_r``, ``s2_op_r`` and others) that the RTL loads without a reset.
 
-- Both benches pass, and every flop of ``tnb_rx_grant`` is known in the first cycle after reset and 9 and 60 cycles after it.
-- The ``tnb_rx`` netlist of the earlier form of the count fails the second bench, with ``o_np_grant`` X from 10 cycles after reset, and passes the first.
-- The flops of ``tnb_rx`` that are still X 60 cycles after reset are stage registers (``s0_hdr_r``, ``s1_data_r``, ``s2_op_r`` and others) that the RTL loads without a reset.
-
-``make gate-x`` holds the function and link reset inputs of each unit low, so it does not run the take-back of the function reset that follows the global reset. It cannot catch an X that, like this one, enters only through that take-back.
+The unit check drives only the reset indications as at the top. Every other input between units is held at 0, where the neighbouring unit can give another value after reset (``tnb_cfg`` resets ``CPL_TIMEOUT`` to its largest value, which ``tnb_npt`` receives as ``i_timeout_us``), so a unit leaves reset along the path of the top only as far as these inputs allow. The function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run.
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 

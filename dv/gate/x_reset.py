@@ -15,6 +15,30 @@ PERIOD_PS = 1739
 LINK_UP = re.compile(r"link_up$")
 LINK_UP_DELAY = 4
 
+# tnb_cont holds the function and link resets high through the global reset and drops them together
+# CONT_LAG cycles after the link-up inputs rise, once it has registered the link state and then the
+# resets. Its event, fail, containment and epoch outputs stay low, so those inputs are held low with
+# the idle ones. A part select holds only its bits (the function reset bits of CONT_STATUS).
+CONT_LAG = 2
+RESET_RELEASE = LINK_UP_DELAY + CONT_LAG
+RESET_INPUTS = {
+    "tnb_rx": ("i_func_reset", "i_link_reset"),
+    "tnb_xlat": ("i_func_reset",),
+    "tnb_ord": (),
+    "tnb_npt": (),
+    "tnb_cfg": ("i_func_reset", "i_cont_status[5:4]"),
+    "tnb_egr": ("i_func_reset", "i_link_reset"),
+    "tnb_cont": (),
+    "tnb_msg": ("i_func_reset",),
+    "tnb_top": (),
+}
+RESET_SELECT = re.compile(r"^(\w+)(?:\[(\d+):(\d+)\])?$")
+
+# The check of tnb_cont compares its outputs with that schedule, so a change of its latency shows
+SCHEDULE_HIGH = {"tnb_cont": ("o_a_func_reset", "o_b_func_reset", "o_a_link_reset", "o_b_link_reset")}
+SCHEDULE_LOW = {"tnb_cont": ("o_event", "o_event_early", "o_fail", "o_fail_link", "o_fail_stall", "o_epoch",
+                             "o_contained")}
+
 # Handshakes, stream ends, interrupts, credit returns and the reset and event strobes. Fields
 # that travel with a valid (a window index, byte enables, the last DW of a piece) are data, and
 # so is an output that has an output of its own name with _valid added.
@@ -53,11 +77,39 @@ def read_ports(netlist, top):
     return ports
 
 
+def reset_holds(top, inputs):
+    if top not in RESET_INPUTS:
+        raise NetlistError(f"no reset indications listed for {top}")
+    widths = dict(inputs)
+    holds = {}
+    for entry in RESET_INPUTS[top]:
+        name, msb, lsb = RESET_SELECT.match(entry).groups()
+        if name not in widths:
+            raise NetlistError(f"{top} has no input {name}")
+        msb, lsb = (int(msb), int(lsb)) if msb is not None else (widths[name] - 1, 0)
+        if msb >= widths[name] or lsb > msb:
+            raise NetlistError(f"{top} input {name} has no bits {msb}:{lsb}")
+        holds[name] = holds.get(name, 0) | ((1 << (msb + 1)) - (1 << lsb))
+    return holds
+
+
+def scheduled_outputs(top, outputs):
+    widths = dict(outputs)
+    expected = [(name, True) for name in SCHEDULE_HIGH.get(top, ())]
+    expected += [(name, False) for name in SCHEDULE_LOW.get(top, ())]
+    missing = [name for name, _ in expected if name not in widths]
+    if missing:
+        raise NetlistError(f"{top} has no output {', '.join(missing)}")
+    return [(name, widths[name], high) for name, high in expected]
+
+
 def testbench(top, ports, reset_cycles, check_cycles, active):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     names = {name for name, _ in outputs}
+    holds = reset_holds(top, inputs)
+    scheduled = scheduled_outputs(top, outputs)
     control = [(name, width) for name, width in outputs
                if CONTROL_NAME.search(name) and f"{name}_valid" not in names]
     if not control:
@@ -70,7 +122,7 @@ def testbench(top, ports, reset_cycles, check_cycles, active):
 
     # PORTS
     for name, width in inputs:
-        lines.append(f"  reg [{width - 1}:0] {name} = '0;")
+        lines.append(f"  reg [{width - 1}:0] {name} = {width}'h{holds.get(name, 0):x};")
     for name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] {name};")
     connections = [f"      .{name}({name})" for _, name, _ in ports]
@@ -81,12 +133,16 @@ def testbench(top, ports, reset_cycles, check_cycles, active):
         f"  always #{PERIOD_PS // 2} {CLOCK} = ~{CLOCK};",
         "  integer cycle;",
         "  integer unknown = 0;",
+        "  integer off_schedule = 0;",
         "  initial begin",
         f"    repeat ({reset_cycles}) @(posedge {CLOCK});",
         f"    #1 {RESET} = 1'b1;",
         f"    repeat ({LINK_UP_DELAY}) @(posedge {CLOCK});",
     ]
     lines += [f"    #1 {name} = 1'b1;" for name in links]
+    if holds:
+        lines += [f"    repeat ({CONT_LAG}) @(posedge {CLOCK});", "    #1;"]
+        lines += [f"    {name} = '0;" for name in holds]
     lines += ["  end", ""]
     for index, _ in enumerate(active):
         lines.append(f"  reg seen_{index} = 1'b0;")
@@ -104,6 +160,12 @@ def testbench(top, ports, reset_cycles, check_cycles, active):
         lines.append(f'        $display("unknown %0s = %b, %0d cycles after reset", "{name}", {name}, cycle);')
         lines.append("        unknown = unknown + 1;")
         lines.append("      end")
+    for name, width, high in scheduled:
+        value = f"(cycle <= {RESET_RELEASE} ? {{{width}{{1'b1}}}} : {width}'b0)" if high else f"{width}'b0"
+        lines.append(f"      if ({name} !== {value}) begin")
+        lines.append(f'        $display("off schedule %0s = %b, %0d cycles after reset", "{name}", {name}, cycle);')
+        lines.append("        off_schedule = off_schedule + 1;")
+        lines.append("      end")
     for index, name in enumerate(active):
         lines.append(f"      if ({name} === 1'b1) seen_{index} = 1'b1;")
     lines += ["    end"]
@@ -112,11 +174,14 @@ def testbench(top, ports, reset_cycles, check_cycles, active):
         lines.append(f'      $display("{name} never went high after reset");')
         lines.append("      unknown = unknown + 1;")
         lines.append("    end")
+    released = f", {len(holds)} reset inputs released {RESET_RELEASE} cycles after it" if holds else ""
+    compared = f", {len(scheduled)} outputs compared with the reset schedule" if scheduled else ""
     lines += [
         f'    $display("checked {len(control)} control outputs of {len(outputs)} for {check_cycles} cycles after '
-        f'{reset_cycles} cycles of reset, with {len(links)} link inputs up {LINK_UP_DELAY} cycles after it");',
-        '    if (unknown == 0) $display("X-RESET PASSED");',
-        '    else $display("X-RESET FAILED with %0d unknown samples", unknown);',
+        f'{reset_cycles} cycles of reset, with {len(links)} link inputs up {LINK_UP_DELAY} cycles after it'
+        f'{released}{compared}");',
+        '    if (unknown == 0 && off_schedule == 0) $display("X-RESET PASSED");',
+        '    else $display("X-RESET FAILED with %0d unknown and %0d off-schedule samples", unknown, off_schedule);',
         "    $finish;",
         "  end",
         "endmodule",
