@@ -807,6 +807,8 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
      - TX B stops after the write's header, then TX A after two beats. Each time the partner resumes, the write completes, the flush finishes and both hosts re-arm.
    * - ``test_stall_on_last_and_middle_beat_after_next_tlp_chosen``
      - TX B stops with the last beat of the write on its port, then TX A with the second-to-last, then TX B with the second-to-last and TX A with the last. Behind the last beat the first write behind is sent after the partner resumes and five writes are counted. Behind the middle beat it is dropped with the rest and six are counted.
+   * - ``test_stall_with_writes_behind_a_peer_write``
+     - TX B stops after the header with one ``PEER_SPADn`` write and four writes behind it and nothing else queued. The peer write is applied once the write has started, and the writes behind it wait behind its beat without being offered. The event must still come in its window, four writes are counted, and B's scratchpad reads 0 after its function reset.
    * - ``test_stall_mid_write_then_link_down``
      - TX B stops after the header and B's link goes down instead: the flush finishes with the write cut, the record keeps code 5, and the write is never delivered.
    * - ``test_persistent_stall_raises_one_event``

@@ -162,6 +162,7 @@ module tnb_egr
   logic                                    posted_drop;
   logic                                    posted_advance;
   logic                                    posted_empty;
+  logic                                    posted_waiting;
   logic                                    read_empty;
   logic                                    forwarded_empty;
   logic                                    forwarded_discard;
@@ -197,6 +198,7 @@ module tnb_egr
       .o_marker_dw_en   (o_marker_dw_en),
       .o_marker_data    (o_marker_data),
       .o_empty          (posted_empty),
+      .o_waiting        (posted_waiting),
       .o_advance        (posted_advance),
       .i_grant          (grant[SRC_POSTED]),
       .o_stage_valid    (stage_valid[SRC_POSTED]),
@@ -575,9 +577,37 @@ module tnb_egr
   assign o_issue = read_issue;
 
   // STALL TIMER AND IDLE
-  logic waiting;
+  // A TLP held behind the beats of a dropped entry or a due marker is not offered, but it waits for
+  // TX all the same. The posted source reports its own. The forwarded stage offers nothing while a
+  // recalled or flushed completion still owes FIFO beats, so its entries are counted here from its
+  // pops and advances, and only a recalled head is left out.
+  localparam int STAGE_ENTRIES = 2;
+  localparam int STAGED_W = $clog2(STAGE_ENTRIES + 1);
 
-  assign waiting = (stage_valid != '0) || tx_waiting;
+  logic                waiting;
+  logic                forwarded_waiting;
+  logic [STAGED_W-1:0] forwarded_staged_r;  // entries in the forwarded stage
+  logic [STAGED_W-1:0] forwarded_staged_nxt;
+
+  always_comb begin
+    forwarded_staged_nxt = forwarded_staged_r + STAGED_W'(pop[SRC_FORWARDED]) -
+        STAGED_W'(advance[SRC_FORWARDED]);
+    if (local_flush) begin
+      forwarded_staged_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forwarded_staged_r <= '0;
+    end else begin
+      forwarded_staged_r <= forwarded_staged_nxt;
+    end
+  end
+
+  assign forwarded_waiting = (forwarded_staged_r > STAGED_W'(1)) ||
+      ((forwarded_staged_r == STAGED_W'(1)) && !i_fcpl_recall);
+  assign waiting = (stage_valid != '0) || posted_waiting || forwarded_waiting || tx_waiting;
 
   tnb_egr_stall u_stall (
       .i_clk       (i_clk),
@@ -734,6 +764,27 @@ module tnb_egr
 
   a_discard_after_chosen_completions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forwarded_discard |-> forwarded_free);
+
+  // Stall timer
+
+  a_posted_offer_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid[SRC_POSTED] |-> posted_waiting);
+
+  a_forwarded_offer_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid[SRC_FORWARDED] |-> forwarded_waiting);
+
+  a_forwarded_staged_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) forwarded_staged_r <= STAGED_W'(STAGE_ENTRIES));
+
+  a_forwarded_staged_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      forwarded_staged_r != '0 |-> !forwarded_empty);
+
+  a_forwarded_empty_none_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      forwarded_empty |-> forwarded_staged_r == '0);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module tnb_egr_post
     output logic       [          1:0] o_marker_dw_en,
     output logic       [         63:0] o_marker_data,
     output logic                       o_empty,
+    output logic                       o_waiting,         // a write is held here, offered or not
     output logic                       o_advance,         // head left without a grant
     input  logic                       i_grant,
     output logic                       o_stage_valid,
@@ -196,11 +197,13 @@ module tnb_egr_post
   logic head_marked;
   logic head_drop;
   logic head_marker;
+  logic head_write;  // kept write at the head, offered unless due markers are ahead of it
   logic leave;
 
   assign head_drop = head_marked && !(head.second_part && part2_live_r) &&
       !(head.marker && marker_live_r);
   assign head_marker = head_valid && head.marker && !head_drop;
+  assign head_write = head_valid && !head.marker && !head_drop;
 
   tnb_egr_stage #(
       .WIDTH(ENTRY_W)
@@ -348,7 +351,7 @@ module tnb_egr_post
   assign o_marker_data  = i_pld_data;
   assign o_advance      = leave;
   assign o_empty        = !head_valid && !part2_wait_r && !due_valid;
-  assign o_stage_valid  = head_valid && !head_drop && !head.marker && !due_valid;
+  assign o_stage_valid  = head_write && !due_valid;
 
   // SECOND PART
   always_comb begin
@@ -391,6 +394,14 @@ module tnb_egr_post
   assign o_stage_beats   = head.beats;
   assign o_stage_last_dw = head.last_dw;
   assign o_stage_retire  = head.retire;
+
+  // WAITING
+  // A write held behind due markers is not offered, yet it waits for TX like an offered one, so it
+  // still runs the stall timer. So does a pending second part, unless the event dropped it.
+  logic part2_kept;
+
+  assign part2_kept = part2_wait_r && (!part2_mark_r || part2_live_r);
+  assign o_waiting  = head_write || part2_kept;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -504,6 +515,18 @@ module tnb_egr_post
   a_quiet_until_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiet_r && (due_valid || marker_live_r) |=> quiet_r && !o_marker_valid);
+
+  // Stall timer
+  a_kept_write_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && !head_drop && !head.marker |-> o_waiting);
+
+  a_offered_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stage_valid |-> o_waiting);
+
+  a_live_part2_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      part2_wait_r && part2_live_r |-> o_waiting);
 `endif
 
 endmodule

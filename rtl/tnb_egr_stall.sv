@@ -4,7 +4,7 @@ module tnb_egr_stall
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    input  logic                  i_waiting,     // a TLP is staged or chosen and has not started
+    input  logic                  i_waiting,     // a TLP waits at the egress and has not started
     input  logic                  i_started,     // a header was taken by TX
     input  logic                  i_link_reset,
     input  logic                  i_func_reset,

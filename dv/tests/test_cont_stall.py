@@ -40,9 +40,10 @@ class MidWriteStall:
     side's partner stops taking TX beats once a given number of the first write's beats are taken, so that write
     sits on the port with the rest queued behind it. With mixed traffic, reads of both hosts, the stalled host's
     BAR0 read and far completions toward the stalled side wait there too. With read_first, a read of the near
-    host follows the first write directly."""
+    host follows the first write directly, and with peers, that many PEER_SPAD writes toward the stalled side
+    follow it."""
 
-    def __init__(self, env, stalled, beats_taken, behind=BEHIND, mixed=True, read_first=False):
+    def __init__(self, env, stalled, beats_taken, behind=BEHIND, mixed=True, read_first=False, peers=0):
         self.env = env
         self.far = stalled
         self.near = stalled.peer
@@ -50,6 +51,8 @@ class MidWriteStall:
         self.count = behind
         self.mixed = mixed
         self.read_first = read_first
+        self.peer_count = peers
+        self.peers = {}  # PEER_SPAD number to value
         self.header_cycle = None
         self.earliest = self.latest = None
         self.first = None
@@ -103,6 +106,11 @@ class MidWriteStall:
         self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(STALLED_BYTES)))
         if self.read_first:
             self.live_reads.append(host.window_read(1, place_offset((1, 1), 0x6_0000), 512))
+        peer_tlps = []
+        for number in rng.sample(range(SPADS), self.peer_count):
+            self.peers[number] = rng.getrandbits(32) | 1
+            peer_tlps.append(posted_write_tlp(self.near, REG_PEER_SPAD + 4 * number, [self.peers[number]]))
+            host.send(peer_tlps[-1])
         for number in range(1, self.count + 1):
             self.behind.append(host.window_write(0, self.offset(number), bytes(rng.getrandbits(8) for _ in range(64))))
         await stopper
@@ -112,8 +120,8 @@ class MidWriteStall:
         await env.cycles(1)
         assert far.ctrl.tx_beats, f"TX {far.name} shows no TLP in flight after it stopped"
         self.header_cycle = far.ctrl.tx_start
-        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind), 2_000,
-                           f"the writes behind taken on RX {self.near.name}")
+        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind + peer_tlps),
+                           2_000, f"the writes behind taken on RX {self.near.name}")
 
     def queue_behind(self):
         """Reads of the near host, reads of the stalled host with Relaxed Ordering (so their completions do not
@@ -330,6 +338,27 @@ async def test_stall_with_peer_writes_behind_started_write(dut):
     await stall.stalled(what)
     await stall.resume_and_rearm(what, mark)
     spads = {number: (await bar0(env.b, REG_SPAD + 4 * number))[0] for number in numbers}
+    assert not any(spads.values()), f"{what}: scratchpads {spads} of side B written after its function reset"
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_writes_behind_a_peer_write(dut):
+    """TX B stops after the header of a 256-byte write from A, with a PEER_SPAD write and four writes from A queued
+    behind it and nothing else. The peer write is applied once the write ahead has started, and the writes behind
+    it wait for that write's last beat without being offered. They must raise the stall event in its window as
+    they do without the peer write. When the partner resumes, the stalled write completes, the four writes are
+    counted, and the scratchpad of B reads as its function reset left it."""
+    env = await start(dut, "stall_peer_garnet", watchdog=600_000)
+    what = "TX B stopped after the header of a write with a peer write and writes behind it"
+    stall = MidWriteStall(env, env.b, 1, behind=4, mixed=False, peers=1)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    await stall.resume_and_rearm(what, mark)
+    spads = {number: (await bar0(env.b, REG_SPAD + 4 * number))[0] for number in stall.peers}
     assert not any(spads.values()), f"{what}: scratchpads {spads} of side B written after its function reset"
     env.check()
 
