@@ -276,6 +276,8 @@ The emission reads only the read fields of the first piece from the context RAM,
 
 The emission mirrors the forwarded-completion stage of egr X in pop order. ``fcpl_chosen`` pulses when the arbiter grants a header from that stage, and the mirror entry moves to a chosen FIFO, which ``fcpl_started`` pops. The FIFO has room for the three headers that can be chosen and not yet started. The answer kind of a read is final once its first completion is chosen (``commit``), because the egress sends a chosen TLP even after an event.
 
+The egress reports every flush of that stage on ``fcpl_flush``, which is high in the event cycle of a failed side X and through side X's function reset, and the mirror then drops its entries and the header popped in that cycle, as the stage does. Nothing is shown to egr X while it flushes. A header shown then would be dropped by the egress without starting, so its answer would stay in the head ring and the flush would never finish. An answer-only read of side X is not popped from ord XY in the cycle side X fails, because ord XY marks it for drop in that cycle and drops it itself.
+
 When the requester side fails, the staged mirror is emptied together with the egress stage, but the chosen FIFO keeps its entries. A TX that holds ``tready`` low can start up to three chosen completions after the event, and each start still pops one entry. The discard therefore lasts until the FIFO is empty. The reads behind those completions are let go by the drop releases of the discard, whether or not their completions start, so their tags and buffer slots are freed either way and no ``answer_started`` is reported for them. A failure by link or hot reset of the requester side (``event_cut``) empties the FIFO one entry per cycle instead, because TX X drops every chosen TLP then. On an egress stall egr X reports the chosen completion that it discards with a late ``fcpl_started``, as it does for the other sources.
 
 A completion part from rx Y is checked in the cycle it arrives (tag state and expected address in flops), and its beats are rotated and written in the next two cycles. The fill reports ``part_written`` for each accepted part after its last line is written, and the tag tracker counts a piece as arrived only then, so a descriptor is never pushed before its data is in the buffer. The buffer reports parts in order, and an 8-entry queue in the tag tracker pairs each report with its part. A descriptor is pushed two cycles after its read is whole, the lowest head tag first when several reads end in one cycle, and ``np_abandon`` is registered, one cycle after the read ends. A part that rx Y aborts (Length and beat count disagree) puts its tag back in the partly arrived state with nothing more expected, so later parts of the piece are unexpected and the piece waits for its timeout.
@@ -316,8 +318,8 @@ The near side is X (the requester's side) and the far side is Y.
      - ``i_head_valid``, ``i_head`` (``cpl_desc_t``), ``o_head_pop``
      - show-ahead head of the Cpl queue, valid only when eligible
    * - completions, to egr X
-     - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_chosen``, ``i_fcpl_started``, ``o_fcpl_recall``
-     - show-ahead completion TLPs like the P queue: a 3 DW header with DW 3 zero, shown only when all its payload beats are in the FIFO. ``i_fcpl_chosen`` pulses when the arbiter grants a header from this source, and ``i_fcpl_started`` when TX X takes one. ``o_fcpl_recall`` (registered) tells the egress to drop the head of its stage without sending it, with its payload beats.
+     - ``o_fcpl_valid``, ``o_fcpl_hdr`` (``tlp_hdr_t``), ``o_fcpl_beats`` (``BEATS_W``), ``o_fcpl_last_dw`` (16), ``i_fcpl_pop``, ``o_fcpl_pld_valid``, ``o_fcpl_pld_data`` (512), ``i_fcpl_pld_pop``, ``i_fcpl_chosen``, ``i_fcpl_started``, ``o_fcpl_recall``, ``i_fcpl_flush``
+     - show-ahead completion TLPs like the P queue: a 3 DW header with DW 3 zero, shown only when all its payload beats are in the FIFO. ``i_fcpl_chosen`` pulses when the arbiter grants a header from this source, and ``i_fcpl_started`` when TX X takes one. ``o_fcpl_recall`` (registered) tells the egress to drop the head of its stage without sending it, with its payload beats. ``i_fcpl_flush`` is high while the egress drops its stage (an event of side X, or side X in function reset), and nothing is shown then.
 
 Internal interfaces of tnb_npt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,7 +371,7 @@ Other units
    * - ord
      - NP queue (``NP_DEPTH``) and Cpl queue (``CPL_DEPTH``) with sticky eligible flags, the retire flags, ``p_retire`` from the egress and ``np_release`` to rx.
    * - egr
-     - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_chosen`` and ``fcpl_started`` to ``tnb_npt`` and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
+     - One stage module (``tnb_egr_stage``) for every source. New sources: NP pieces and forwarded completions. Started pulses: ``p_retire`` to ord, ``np_started`` to ``tnb_npt``, ``fcpl_chosen`` and ``fcpl_started`` to ``tnb_npt``, with ``fcpl_flush`` for each flush of the forwarded-completion stage, and ``msg_started`` to cfg, which frees a message kind on it, so the message source pops on take like the others.
    * - cfg
      - ``CPL_TIMEOUT`` and ``CONT_CTRL.ALL_ONES`` as outputs, and ``unexp_valid``, ``unexp_hdr`` from ``tnb_npt`` as a second log input. A local event and an unexpected completion in one cycle are both counted, and the local one is logged first. ``pending`` from ``tnb_npt`` YX is read as Transactions Pending.
 

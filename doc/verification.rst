@@ -1001,6 +1001,22 @@ Side A's Max_Read_Request_Size is 128 and side B's is 256, and the far host answ
    * - ``test_requester_link_down_mid_answer``
      - the same with the link of side X going down, which cuts the completion on the port
 
+Requester event after an answer at ingress (``test_cont_ingress_answer_event.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each round starts from a bridge contained by an FLR of side Y that has ended, with side Y enumerated again, nothing armed and the flush finished. The test measures once how many cycles a one-beat window read takes from its queueing to the RX take of its beat. Host X then sends a 20-DW read through window 0, placed so that RX X takes it in cycle T, and the read gets the synthesized response at ingress. The event input of side X is first sampled the given number of cycles after T and is released 80 cycles later. Side X is enumerated again and both hosts arm, and the bridge must re-arm within 2,000 cycles of the arm writes. The scoreboard judges the answer, which may be sent or dropped. A round that leaves the bridge contained ends the test, because only the global reset would recover it. Otherwise side Y fails again by FLR to start the next round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_hot_reset_of_requester_after_ingress_answer``
+     - a read from host A with ``i_a_hot_reset`` sampled 0 to 12 cycles after T
+   * - ``test_each_event_of_requester_after_ingress_answer``
+     - reads from host A and from host B, with a link down, hot reset or FLR of the requester side sampled 2, 3 or 4 cycles after T
+
 Containment timing sweeps (``test_cont_timing_sweep.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -50,6 +50,7 @@ module tnb_egr
     output logic                        o_fcpl_chosen,
     output logic                        o_fcpl_started,
     input  logic                        i_fcpl_recall,       // drop the staged forwarded head
+    output logic                        o_fcpl_flush,        // forwarded stage and its pop dropped
     input  logic                        i_cpl_valid,
     input  loc_tlp_t                    i_cpl_tlp,
     output logic                        o_cpl_pop,
@@ -295,6 +296,8 @@ module tnb_egr
       .o_need_dw        (need_dw[SRC_FORWARDED]),
       .o_need_dw_granted(need_dw_granted[SRC_FORWARDED])
   );
+
+  assign o_fcpl_flush = local_flush;
 
   tnb_egr_queue #(
       .INLINE(1'b1)

@@ -49,6 +49,7 @@ module tnb_npt
     input  logic                            i_fcpl_chosen,
     input  logic                            i_fcpl_started,
     output logic                            o_fcpl_recall,
+    input  logic                            i_fcpl_flush,          // egress of side X flushed
     output logic                            o_cost_release_valid,
     output logic       [        COST_W-1:0] o_cost_release,
     input  logic                            i_event,
@@ -255,6 +256,7 @@ module tnb_npt
       .i_fcpl_chosen       (i_fcpl_chosen),
       .i_fcpl_started      (i_fcpl_started),
       .o_fcpl_recall       (o_fcpl_recall),
+      .i_fcpl_flush        (i_fcpl_flush),
       .o_idle              (emit_idle)
   );
 

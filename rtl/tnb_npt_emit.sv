@@ -56,6 +56,7 @@ module tnb_npt_emit
     input logic i_fcpl_chosen,
     input logic i_fcpl_started,
     output logic o_fcpl_recall,
+    input logic i_fcpl_flush,  // the requester side's egress drops its staged completions
     output logic o_idle
 );
 
@@ -198,6 +199,9 @@ module tnb_npt_emit
   // answered ahead of the ones that the freed budget lets in later, as the containment bound
   // needs. The answer kind and the generation are read from the read state when the answer
   // moves on. An event can still recall the answer until its first completion is chosen.
+  // No answer-only read is popped in the cycle its requester side fails. Ord marks it for drop
+  // in that cycle and drops it itself, while a pop would carry it past the discard to an egress
+  // that is in function reset.
   logic                   take_valid_r;
   cpl_desc_t              take_desc_r;
   logic      [ TAG_W-1:0] take_head;
@@ -234,7 +238,7 @@ module tnb_npt_emit
   assign take_hold = take_valid_r && !take_move && !take_drop;
   assign pick_ans = i_ans_valid && !i_head_valid;
   assign o_head_pop = i_head_valid && !pick_ans && !take_hold;
-  assign o_ans_pop = pick_ans && !take_hold;
+  assign o_ans_pop = pick_ans && !take_hold && !i_event_near;
   assign context_ren = i_rst_n && (o_head_pop || take_hold);
   assign context_raddr = take_hold ? take_head : TAG_W'(i_head.head_tag);
   assign o_take = take_move && !take_ans_r;
@@ -609,7 +613,8 @@ module tnb_npt_emit
   // A header behind dropped beats waits until they are popped, so the egress never takes them
   assign hdr_shown      = ready_valid && !hdr_stale && (drop_beats_r == '0) && !discard_r;
 
-  assign o_fcpl_valid   = hdr_shown && !i_event_near;
+  // An egress that is flushing would drop the header, and its answer would never start
+  assign o_fcpl_valid   = hdr_shown && !i_event_near && !i_fcpl_flush;
   assign o_fcpl_hdr     = {32'h0, hdr_head.hdr};
   assign o_fcpl_beats   = hdr_head.beats;
   assign o_fcpl_last_dw = hdr_head.last_dw;
@@ -648,6 +653,7 @@ module tnb_npt_emit
       .i_fcpl_chosen       (i_fcpl_chosen),
       .i_fcpl_started      (i_fcpl_started),
       .o_fcpl_recall       (o_fcpl_recall),
+      .i_fcpl_flush        (i_fcpl_flush),
       .o_egress_empty      (heads_egress_empty),
       .i_take_drop         (take_drop),
       .i_take_drop_tag     (take_head),
@@ -802,7 +808,7 @@ module tnb_npt_emit
   // The stage takes a new answer in every cycle it is free and one is offered
   a_take_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !take_hold && (i_head_valid || i_ans_valid) |-> o_head_pop || o_ans_pop);
+    !take_hold && (i_head_valid || (i_ans_valid && !i_event_near)) |-> o_head_pop || o_ans_pop);
 
   a_ans_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid |-> !$isunknown(
@@ -816,6 +822,18 @@ module tnb_npt_emit
 
   a_take_live_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_read_orphan[o_take_tag]);
+
+  // The requester side is in function reset from its event on. Ord offers none of its answers
+  // then, and the heads of its reads are all orphaned, so nothing is taken to wait for the reset
+  // to end.
+  a_flush_on_near_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_near |-> i_fcpl_flush);
+
+  a_no_answer_pop_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_pop |-> !i_fcpl_flush);
+
+  a_no_take_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_move |-> !i_fcpl_flush);
 
   a_nothing_shown_in_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_r |-> !o_fcpl_valid && !take_move);

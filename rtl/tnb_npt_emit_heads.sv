@@ -36,6 +36,7 @@ module tnb_npt_emit_heads
     input logic i_fcpl_chosen,
     input logic i_fcpl_started,
     output logic o_fcpl_recall,  // the staged head belongs to a recalled answer
+    input logic i_fcpl_flush,  // the egress drops its staged headers and this cycle's pop
     output logic o_egress_empty,
     // orphaned read at the take stage
     input logic i_take_drop,
@@ -84,8 +85,8 @@ module tnb_npt_emit_heads
   localparam int OUT_W = $bits(out_t);
 
   // STAGED HEADERS
-  // A mirror of the egress stage, in pop order. A header leaves it when the arbiter chooses it
-  // or when the egress drops it for a recall.
+  // A mirror of the egress stage, in pop order. A header leaves it when the arbiter chooses it,
+  // when the egress drops it for a recall or with the rest of the stage in a flush.
   out_t staged_head_r;
   out_t staged_spare_r;
   out_t staged_head_nxt;
@@ -137,6 +138,11 @@ module tnb_npt_emit_heads
       staged_spare_valid_nxt = 1'b0;
     end else if (i_fcpl_pop) begin
       staged_spare_valid_nxt = 1'b1;
+    end
+
+    if (i_fcpl_flush) begin
+      staged_head_valid_nxt  = 1'b0;
+      staged_spare_valid_nxt = 1'b0;
     end
 
     // The flag is for the head of the next cycle, so the egress never grants a recalled header.
@@ -407,6 +413,15 @@ module tnb_npt_emit_heads
 
   a_recall_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fcpl_recall |-> staged_head_valid_r);
+
+  a_flush_empties_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fcpl_flush |=> !staged_head_valid_r && !staged_spare_valid_r);
+
+  // A flushed header never starts, so its ring entry is let go only by the discard of an event
+  a_flushed_headers_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fcpl_flush && (staged_head_valid_r || i_fcpl_pop) |-> i_event_near);
 
   a_fifo_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -172,6 +172,7 @@ module tnb_top
   logic ab_fcpl_started;
   logic ab_fcpl_chosen;
   logic ab_fcpl_recall;
+  logic ab_fcpl_flush;
   logic ab_cost_release_valid;
   logic [COST_W-1:0] ab_cost_release;
 
@@ -226,6 +227,7 @@ module tnb_top
   logic ba_fcpl_started;
   logic ba_fcpl_chosen;
   logic ba_fcpl_recall;
+  logic ba_fcpl_flush;
   logic ba_cost_release_valid;
   logic [COST_W-1:0] ba_cost_release;
 
@@ -727,6 +729,7 @@ module tnb_top
       .i_fcpl_chosen       (ab_fcpl_chosen),
       .i_fcpl_started      (ab_fcpl_started),
       .o_fcpl_recall       (ab_fcpl_recall),
+      .i_fcpl_flush        (ab_fcpl_flush),
       .o_cost_release_valid(ab_cost_release_valid),
       .o_cost_release      (ab_cost_release),
       .i_event             (cont_event),
@@ -785,6 +788,7 @@ module tnb_top
       .i_fcpl_chosen       (ba_fcpl_chosen),
       .i_fcpl_started      (ba_fcpl_started),
       .o_fcpl_recall       (ba_fcpl_recall),
+      .i_fcpl_flush        (ba_fcpl_flush),
       .o_cost_release_valid(ba_cost_release_valid),
       .o_cost_release      (ba_cost_release),
       .i_event             (cont_event),
@@ -948,6 +952,7 @@ module tnb_top
       .o_fcpl_chosen     (ab_fcpl_chosen),
       .o_fcpl_started    (ab_fcpl_started),
       .i_fcpl_recall     (ab_fcpl_recall),
+      .o_fcpl_flush      (ab_fcpl_flush),
       .i_cpl_valid       (a_cpl_valid),
       .i_cpl_tlp         (a_cpl_tlp),
       .o_cpl_pop         (a_cpl_pop),
@@ -1031,6 +1036,7 @@ module tnb_top
       .o_fcpl_chosen     (ba_fcpl_chosen),
       .o_fcpl_started    (ba_fcpl_started),
       .i_fcpl_recall     (ba_fcpl_recall),
+      .o_fcpl_flush      (ba_fcpl_flush),
       .i_cpl_valid       (b_cpl_valid),
       .i_cpl_tlp         (b_cpl_tlp),
       .o_cpl_pop         (b_cpl_pop),

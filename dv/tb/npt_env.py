@@ -516,7 +516,8 @@ class NptEnv:
         self.all_ones_port = Port(dut.i_all_ones, 0)
         # containment inputs, held idle: no event and no answer-only read
         self.idle_ports = [Port(getattr(dut, name), 0) for name in (
-            "i_event", "i_near_fail", "i_far_fail", "i_near_link", "i_far_link", "i_ans_valid", "i_ans_desc")]
+            "i_event", "i_near_fail", "i_far_fail", "i_near_link", "i_far_link", "i_ans_valid", "i_ans_desc",
+            "i_fcpl_flush")]
         self.tracker = Tracker(self)
         self.egress = FarEgress(self)
         self.far = FarCompleter(self)
