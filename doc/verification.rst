@@ -964,6 +964,30 @@ Each round starts from a contained bridge whose last event has ended and whose f
    * - ``test_dropped_clear_before_flr_keeps_new_count``
      - three writes dropped while contained, re-arm, four writes toward B held by posted credit, then a write of 0 to ``CONT_DROPPED`` from host A and then host B before the FLR of B. ``CONT_DROPPED`` must read 4 after host A's clear, and 4 or 7 after host B's, which may be discarded with the receive pipeline of the failed side, and the four writes never reach TX B
 
+Answer at ingress and an event of its requester (``test_cont_rearm.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each round starts from a bridge contained by an FLR of side Y, which has ended, with side Y enumerated again and nothing armed. Host X sends a 20 DW read through window 0 segment 2, queued so that RX X takes its one beat in cycle T, and the bridge answers it at ingress with a Completer Abort. The event input of side X changes in cycle T plus the offset, so the next edge samples it and the event is acted on two cycles after the change. The input is released 80 cycles later and side X is enumerated again. No earlier than 1,000 cycles after the event, both hosts write ``CONT_CTRL.ARM``.
+
+Every round checks that the answer does not start on TX X after the event unless the scoreboard allows it as a TLP that had started, that ``CONT_CAUSE`` holds the event of X and ``CONT_DROPPED`` matches the model, and that a ``CONT_STATUS`` read shows the bridge re-armed (bits 0 and 2 to 5 clear) within 300 cycles of the RX take of the second arm write. The arm writes come after the streams have been quiet and after the Bound of Containment, so the flush has finished by then. Each host then writes 64 bytes through window 0 and reads them back, which must return its data and match the model. A round whose bridge stays contained ends with a global reset and a new FLR of side Y, so the remaining rounds still run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_ingress_answer_hot_reset_of_requester``
+     - X is A, ``i_a_hot_reset`` rises in T+3
+   * - ``test_ingress_answer_link_down_of_requester``
+     - the same with ``i_a_link_up`` falling
+   * - ``test_ingress_answer_flr_of_requester``
+     - the same with ``i_a_flr``
+   * - ``test_ingress_answer_event_of_requester_b``
+     - X is B, a hot reset, a link down and an FLR of B in T+3, one round each
+   * - ``test_ingress_answer_hot_reset_offset_sweep``
+     - X is A, ``i_a_hot_reset`` rises in T to T+18. The answer is taken on TX A about 17 cycles after the read, so the sweep must include rounds whose answer left before the event and rounds whose answer was dropped
+
 Events behind started TLPs (``test_cont_after_event.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
