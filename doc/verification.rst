@@ -737,6 +737,7 @@ These are counted over every kind of TLP on that TX, so a TLP from before the ev
 
 - a write from before the event may arrive only if its first part has started, the writes that arrive keep their order and are never duplicated, and the rest are dropped. None arrives after re-arm. The second part of a split write to a failed side must not arrive late either;
 - a read of the live side gets its real answer only if the first completion has started, and otherwise exactly one synthesized answer. A real answer in its place is reported as real data after the event. A read of the failed side gets nothing that starts later. No piece of a read from before the event starts later;
+- the model builds a timeout answer only when it is seen on TX, so at an event the scoreboard builds the timeout answer of each read of a failed side whose timeout window has opened by the boundary, with the Completer ID and ``ALL_ONES`` that the side held before its reset, and accepts it if it started by the boundary;
 - local completions, error messages and MSI-X writes toward the failed side may not start later, and no beat is taken on a TX whose link is down;
 - ``CONT_DROPPED`` is checked against the writes that went missing since it was last read or cleared: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event (possibly still in its receive pipeline, where the function reset discards them uncounted), may be counted.
 

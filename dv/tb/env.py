@@ -174,6 +174,7 @@ class Env:
     def contain(self, codes, latest=None, uncertain=None, follow=None):
         """The model and scoreboard take an event of the sides in codes, sampled at the next clock edge."""
         self.model.now = self.cycle
+        self.scoreboard.keep_timeout_answers(codes, (self.cycle + 1 if latest is None else latest) + EVENT_LATENCY)
         self.model.containment_event(codes, uncertain=self.busy() if uncertain is None else uncertain)
         self.scoreboard.contain(codes, self.cycle + 1, latest, follow)
 

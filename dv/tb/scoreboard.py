@@ -34,6 +34,7 @@ class ReadRecord:
         self.closed = False
         self.mode = None  # "contained" or "dropped" once an event has decided the answer
         self.real = None  # the answer the model predicted before the event
+        self.timeout_real = None  # the timeout answer as the failed side's settings gave it before the event
         self.settle_by = None
 
 
@@ -498,7 +499,8 @@ class Scoreboard:
             if read.settle_by is None:
                 read.settle_by = settle_by
             source = read.source
-            predicted = self.completions[source].pop(read.key, None)
+            predicted = self.completions[source].pop(read.key, None) or record.timeout_real
+            record.timeout_real = None
             started = record.with_data or (read.answer_started is not None and read.answer_started <= settle_by)
             record.real = predicted
             record.settle_by = settle_by
@@ -532,6 +534,25 @@ class Scoreboard:
                 if key not in kept:
                     callback(None)
                     del self.waiters[name][key]
+
+    def keep_timeout_answers(self, codes, boundary):
+        """Called before the model resets the failed sides. A timeout answer to a read of a failed side is built
+        only when it is seen on TX, yet it may have begun by the event's boundary and then be sent whole, so it
+        is built now with the Completer ID and ALL_ONES that the side holds before its reset."""
+        for record in self.open_reads:
+            read = record.read
+            if read.source not in codes or read.timeout_window is None or read.ended not in (None, "timeout"):
+                continue
+            if read.timeout_window[0] >= boundary:
+                continue
+            if self.completions[read.source].get(read.key):
+                continue
+            answer = self.model.contained_answer(read)
+            for index, tlp in enumerate(answer):
+                tlp.read = read
+                tlp.after_writes = None
+                tlp.last = index == len(answer) - 1
+            record.timeout_real = deque(answer)
 
     def observe_optional_write(self, name, tlp, cycle):
         queue = self.optional[name]
