@@ -1079,6 +1079,29 @@ The tests take an event as acted on at the second edge after the edge that first
      - A link down, hot reset or FLR of each side is held for 80 cycles, and the failed host presents a one-DW BAR0 write of ``RID_CTRL`` from three cycles before to four after the cycle in which the input returns. RX must take it only after the edge that samples the return. After re-enumeration ``ERR_CAUSE`` must show cause 4 (Memory Space Enable clear), ``ERR_HDR0`` the first DW of the write's header, and ``CNT_REFUSED`` 1.
    * - ``test_record_clear_with_ingress_write_behind``
      - The bridge stays contained throughout. The live host writes ``CONT_CAUSE`` bit 31 with a 64-byte window write right behind it, and the other side fails (link down of B, FLR of A) at offsets -4 to +12 from the clear's last beat. ``CONT_HDR`` must hold the write's header or zero, and bit 30 must show which. When the clear comes first (offset -1 and above), the record must show the new event. ``CONT_HDR`` must then hold the write if RX took its last beat at or after the edge the event is acted on, and must be zero if the write left the receive pipeline more than 2 cycles before that edge. Between the two either outcome is accepted, with one threshold over the offsets. When the clear comes later, the record must read empty with bit 30 clear and ``CONT_HDR`` zero. ``CONT_DROPPED`` is cleared before each round and must read exactly 1 after it, for the window write dropped at ingress.
+   * - ``test_requester_event_as_answer_leaves``
+     - Host A reads 256 bytes (one piece) or 1 KB (two pieces) through window 0, and side B answers every piece in 64-byte completions. A calibration round without an event gives the edge at which TX A takes the answer's first header. Side A then gets a hot reset, link down or FLR with its input first sampled at every edge from 24 before that edge to 3 after it (every second edge for 1 KB), and 6, 11 and 16 edges after it inside the 1 KB answer. Nothing may leave TX A but what had started, the read must be answered whole or not at all, both hosts must read A's event in ``CONT_CAUSE``, ``CONT_STATUS`` must show the flush finished within 1,500 cycles of re-enumeration, and the bridge must re-arm within 3,000 cycles of both arm writes. A round that leaves the bridge contained is reported and followed by a global reset, so the sweep goes on. At the end both sides set ``ALL_ONES``, 40 reads per host use up the grants of Completer Abort mode, and each controller must hold 11 unused grants at rest, so a read cost that an event left behind shows.
+   * - ``test_requester_event_as_answer_leaves_all_ones``
+     - the same with the roles swapped, host B reading through side A with ``ALL_ONES`` set on side B before each read, every second edge for both sizes
+   * - ``test_requester_event_as_live_answer_leaves``
+     - Host A's 256-byte read waits at side B's completer when B gets an FLR or a link down, which owes host A one CA. Side A then gets a hot reset, FLR or link down (FLR of B with a hot reset and with a link down of A, link down of B with an FLR of A) with its input first sampled at every edge from 16 before to 3 after the edge at which that CA leaves TX A in a calibration round, never at or before B's edge. The far completions held through B's FLR are released once B has recovered. The CA must leave whole or not at all, the record must keep B's event, and the flush, re-arm, grant and traffic checks are those of the first row.
+   * - ``test_requester_event_as_live_answer_leaves_all_ones``
+     - the same with ``ALL_ONES`` set on side A and a 1 KB read in two pieces, so the response is four completions of all-ones data, at every second edge and 6, 11 and 16 edges inside the response
+   * - ``test_own_event_as_bar0_completion_leaves``
+     - Host A reads ``SPAD3`` through BAR0, and side A gets a hot reset or a link down with its input first sampled from 5 edges before to 2 after the edge at which TX A takes the completion in a calibration round. The rounds run with the bridge armed and then with it contained by an FLR of side B just before. At most one completion may leave, and the flush and re-arm checks are those of the first row.
+   * - ``test_requester_event_as_timeout_answer_leaves``
+     - ``CPL_TIMEOUT`` of side A is 1 us and side B never answers host A's 256-byte read, so the read ends with a CA at its timeout. Reads are queued at one phase of the microsecond, and two calibration rounds must give the same edge for the CA on TX A. Side A's hot reset, link down or FLR is first sampled from 36 edges before that edge (every third edge up to 12 before) to 3 after it. The CA must leave whole or not at all, and the flush, re-arm, grant and traffic checks are those of the first row.
+   * - ``test_requester_event_as_timeout_answer_leaves_all_ones``
+     - the same with ``ALL_ONES`` set on side A and a 1 KB read in two pieces, so the timeout answer is four completions of all-ones data, at every second offset of the sweep and 6, 11 and 16 edges inside the answer
+   * - ``test_stall_as_answer_to_stalled_side_is_staged``
+     - ``STALL_TIMEOUT`` of side A is 1 us. Host A's 256-byte read waits at side B's completer, TX A holds the last or a middle beat of a 256-byte write from host B, and a 64-byte write of host B waits behind it, without posted credit on TX A (and with it in a few rounds behind a last beat). The function reset that the stall starts holds RX A's ready low from the cycle the event is acted on. A first round takes from it the phase of the stall within the microsecond, and each later round queues the waiting write half a microsecond from that phase and takes the stall again from RX A's ready, and every round is judged at the offset it reached. The far completion is released so that an idle TX A would take the answer from 10 edges before to 4 after the stall. The held write must finish, the waiting write must follow it only behind a last beat with credit and be counted in ``CONT_DROPPED`` otherwise, the answer may leave only behind a last beat when the waiting write has no credit, with one threshold over the offsets, and the flush, re-arm and traffic checks are those of the first row.
+   * - ``test_requester_event_as_ingress_answer_leaves``
+     - Side B gets an FLR or a link down with its input first sampled at the edge after RX A takes host A's 256-byte read, which is then still in the receive pipeline and gets a CA at ingress. Side A's event follows as in ``test_requester_event_as_live_answer_leaves``, sampled at every edge from the one after B's to 3 after the edge at which the CA leaves TX A in a calibration round. Further rounds have B's FLR sampled 2 and 3 edges after the read and A's hot reset 3 to 8 edges after it, always after B's. The read must never be forwarded, and the other checks are those of that test.
+
+Answer at ingress in all-ones mode (``test_cont_ingress_all_ones.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is alone in its module, because an RTL assertion that fails stops the simulation. It is ``test_requester_event_as_ingress_answer_leaves`` of the timing sweeps with ``ALL_ONES`` set on side A and a 1 KB read, so the response at ingress is four completions of all-ones data, with side A's input also sampled 6, 11 and 16 edges inside it, and with B's input sampled at the edge after the read only. Its checks are those of that test.
 
 Design review findings
 ----------------------
