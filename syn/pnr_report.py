@@ -133,21 +133,22 @@ def main():
     except ReportError as error:
         print(f"pnr-report: FAILED, {error}")
         return 1
+    width = max(len(unit) for unit in arguments.units + ["unit"])
     header = ("unit", "cells", "buffers", "area/um2", "util/%", "WC setup", "WC hold", "BC setup", "BC hold",
               "reset", "routed", "DRC", "port skew")
-    print("%-9s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s  %s" % header)
+    print("%-*s %8s %8s %9s %6s %9s %9s %9s %9s %6s %6s %5s  %s" % (width, *header))
     unreadable = []
     failed = []
     for unit in arguments.units:
         try:
             row = unit_row(arguments.run, unit, skew)
         except ReportError as error:
-            print(f"{unit:9s} no figures: {error}")
+            print(f"{unit:{width}s} no figures: {error}")
             unreadable.append(unit)
             continue
         slacks = [row[(corner, check)][0] for corner in CORNERS for check in CHECKS]
-        print("%-9s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d  %.1f" % (
-            unit, row["cells"], row["buffers"], row["area"], 100 * row["utilization"], *slacks,
+        print("%-*s %8d %8d %9.1f %6.1f %9.1f %9.1f %9.1f %9.1f %6s %6s %5d  %.1f" % (
+            width, unit, row["cells"], row["buffers"], row["area"], 100 * row["utilization"], *slacks,
             "yes" if row["reset"] else "no", "yes" if row["routed"] else "no", row["drc"], row["skew"]))
         if row["problems"]:
             failed.append(f"{unit} ({', '.join(row['problems'])})")

@@ -11,14 +11,20 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_
 
 # The full design is past the size that routes on one machine, so layout runs unit by unit.
 # A unit past PNR_CELL_LIMIT cells after synthesis is laid out only at the reduced size
-# that PNR_PARAMS_<unit> sets through its parameters (pairs of name and value).
-PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt tnb_cfg tnb_egr tnb_cont tnb_msg
+# that PNR_PARAMS_<unit> sets through its parameters (pairs of name and value). A unit still
+# past the limit there is laid out by its submodules, which PNR_DESIGNS names in its place.
+PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt_tags tnb_npt_buf tnb_npt_emit tnb_cfg tnb_egr \
+	tnb_cont tnb_msg
 PNR_CELL_LIMIT ?= 40000
 PNR_PARAMS_tnb_ord ?= P_HDR_DEPTH 16 NP_DEPTH 16 CPL_DEPTH 32 ARRIVAL_W 6
-# Eight tags are the fewest that tnb_npt takes. Its completion datapath does not shrink with the
-# tags, and keeps the unit past the limit even there.
+# Eight tags are the fewest that tnb_npt takes, and it is still past the limit there. Its pieces
+# take the sizes that it passes them. Its own registered idle and event gates are in no piece.
 PNR_PARAMS_tnb_npt ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
-# The last flow stage of make pnr-unit-<unit> (cts to read the insertion delay only)
+PNR_PARAMS_tnb_npt_tags ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
+PNR_PARAMS_tnb_npt_buf ?= TAGS 8 TAG_W 3
+PNR_PARAMS_tnb_npt_emit ?= TAGS 8 TAG_W 3
+# The last flow stage of make pnr-unit-<unit> (cts to read the insertion delay only, synth to
+# read the size only)
 PNR_STAGE ?= finish
 
 .PHONY: synth synth-timing pnr pnr-report pnr-timing pnr-latency syn-flow-check
@@ -102,6 +108,7 @@ pnr-unit-%: syn-flow-check | $(SYN_DIR)
 	  $(SYN_DIR)/reports/asap7/$*/base/synth_stat.txt); \
 	[ -n "$$cells" ] || { echo "pnr $*: no cell count in synth_stat.txt"; exit 1; }; \
 	echo "pnr $*: $$cells cells after synthesis"; \
+	[ "$(PNR_STAGE)" != synth ] || exit 0; \
 	[ $$cells -le $(PNR_CELL_LIMIT) ] \
 	  || { echo "pnr $*: FAILED, past $(PNR_CELL_LIMIT) cells, and PNR_PARAMS_$* sets no smaller size"; exit 1; }; \
 	$(call PNR_FLOW,$*) floorplan >> $$log 2>&1 \

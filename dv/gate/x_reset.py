@@ -26,6 +26,9 @@ RESET_INPUTS = {
     "tnb_xlat": ("i_func_reset",),
     "tnb_ord": (),
     "tnb_npt": (),
+    "tnb_npt_tags": (),
+    "tnb_npt_buf": (),
+    "tnb_npt_emit": (),
     "tnb_cfg": ("i_func_reset", "i_cont_status[5:4]"),
     "tnb_egr": ("i_func_reset", "i_link_reset"),
     "tnb_cont": (),
@@ -40,11 +43,13 @@ SCHEDULE_LOW = {"tnb_cont": ("o_event", "o_event_early", "o_fail", "o_fail_link"
                              "o_contained")}
 
 # Handshakes, stream ends, interrupts, credit returns and the reset and event strobes. Fields
-# that travel with a valid (a window index, byte enables, the last DW of a piece) are data, and
-# so is an output that has an output of its own name with _valid added.
+# that travel with a valid (a window index, byte enables, the last DW of a piece, the tag and
+# kind of a release or commit) are data, and so is an output that has an output of its own name
+# with _valid added.
 CONTROL_NAME = re.compile(
-    r"valid|ready|grant|last(?!_dw)|irq|pop|free|release|retire|issued|started(?!_tag)|chosen|abandon|recall"
-    r"|commit|abort|drop$|stall$|reset|event|fail|contained|tick|idle|init_flr|arm$|clear|write_en")
+    r"valid|ready|grant|last(?!_dw)|irq|pop|free|release(?!_(?:tag|drop|ans)$)|retire|issued|started(?!_tag)"
+    r"|chosen|abandon|recall|commit(?!_tag)|abort|(?<!release_)drop$|stall$|reset|event|fail|contained|tick"
+    r"|idle|init_flr|arm$|clear|write_en")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\w$\\.\[\]]+)\s*;")
 
 
