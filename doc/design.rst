@@ -262,7 +262,7 @@ Tag tracker
 - ``tnb_npt_buf``: the completion buffer (four banks, each two 256 x 256 macros through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
 - ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 64), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
 
-The tag count is a parameter of ``tnb_npt`` and of its units: ``TAGS``, ``TAG_W`` and ``SHORT_TAGS``, which default to the 128, 7 and 32 of ``tnb_pkg``. ``TAGS`` must be ``2**TAG_W``, from 8 to 128, and ``SHORT_TAGS`` at most ``TAGS``. The buffer has 8 ``TAGS`` lines of ``TAG_W + 3`` address bits, and the ports toward the other units keep the widths of the package. Tags at or above ``TAGS`` are never shown ready, so a completion that names one fails the check and is unexpected. The product is built at the default size. ``PNR_PARAMS_tnb_npt`` gives ``make pnr`` 8 tags, the fewest the unit takes, but the completion datapath does not shrink with the tags and keeps the unit past the cell limit of the layout (doc/synthesis.rst, Sizes of the units). At a reduced size a read of more pieces than the unit has tags never finishes, because each piece holds its tag until its read is answered.
+The tag count is a parameter of ``tnb_npt`` and of its units: ``TAGS``, ``TAG_W`` and ``SHORT_TAGS``, which default to the 128, 7 and 32 of ``tnb_pkg``. ``TAGS`` must be ``2**TAG_W``, from 8 to 128, and ``SHORT_TAGS`` at most ``TAGS``. The buffer has 8 ``TAGS`` lines of ``TAG_W + 3`` address bits, and the ports toward the other units keep the widths of the package. Tags at or above ``TAGS`` are never shown ready, so a completion that names one fails the check and is unexpected. The product is built at the default size. ``make pnr`` lays the unit out at 8 tags, the fewest it accepts, in three pieces, because the emission's payload datapath does not shrink with the tags and keeps the unit past the cell limit of the layout. The emission alone is still past that limit (doc/synthesis.rst, Sizes of the units). At a reduced size a read of more pieces than the unit has tags never finishes, because each piece holds its tag until its read is answered.
 
 The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, and the prescaler and the timer wheels in ``tnb_npt_wheel``. Under ``tnb_npt_emit`` sit the completion stage (``tnb_npt_emit_cpl``), the line walk and payload FIFO (``tnb_npt_emit_data``), and the head ring with the started headers and the release port (``tnb_npt_emit_heads``). The types they share are in ``tnb_npt_pkg``.
 

@@ -226,7 +226,7 @@ Caveats
 Layout
 ------
 
-``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default all eight (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same reference flop rule, skew and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
+``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default the eight units (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``) with ``tnb_npt`` replaced by its three pieces (Sizes of the units). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same reference flop rule, skew and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that is still past the limit at that size is laid out by its submodules, which ``PNR_DESIGNS`` names in its place, each synthesized alone with its own ``PNR_PARAMS_<module>``. ``make pnr-unit-<unit> PNR_STAGE=synth`` stops after synthesis and prints the cell count. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
 
 - Every net is routed and the detailed router reports no violation.
 - No setup or hold slack is negative at the slow (``WC``) or the fast (``BC``) corner, with the parasitics that OpenRCX extracts in the finish stage and a propagated clock.
@@ -306,7 +306,7 @@ Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`
 - ``tnb_egr`` (27,595 cells after synthesis) found 2,945 endpoints failing hold in clock tree synthesis, the worst at -39.5 ps, and 6,347 buffers (10.6 %) mended them. Its worst setup path at WC runs from ``i_fail`` to the MSI-X stage. Detailed routing took 97 minutes and 10.9 GB.
 - ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
 
-``tnb_cfg``, ``tnb_xlat``, ``tnb_msg`` and the reduced ``tnb_ord`` and ``tnb_npt`` have no layout under the current SDC. Under the earlier SDCs, whose port delays referred to the ideal edge of ``i_clk`` or to a virtual clock with a latency range spanning both corners, the older RTL of ``tnb_xlat`` (commit 4550828) routed with no violation and missed BC hold by 26.2 ps on outputs captured at the top of that range, ``tnb_cfg`` was stopped during detailed routing to save memory, and ``tnb_msg`` was never laid out with this flow.
+``tnb_cfg``, ``tnb_xlat``, ``tnb_msg``, the reduced ``tnb_ord`` and the pieces of ``tnb_npt`` have no layout under the current SDC. Under the earlier SDCs, whose port delays referred to the ideal edge of ``i_clk`` or to a virtual clock with a latency range spanning both corners, the older RTL of ``tnb_xlat`` (commit 4550828) routed with no violation and missed BC hold by 26.2 ps on outputs captured at the top of that range, ``tnb_cfg`` was stopped during detailed routing to save memory, and ``tnb_msg`` was never laid out with this flow.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
@@ -340,7 +340,7 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 4afeb6f
      - 167,804
      - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
-     - only at a reduced size
+     - only at a reduced size, in three pieces
    * - ``tnb_cfg``
      - 86bc774
      - 30,002
@@ -365,12 +365,89 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
 Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP queue of 32, 2,912 in the posted header FIFO of 32, 2,304 in the completion queue of 128), and the rest of its cells are the selection logic of those queues. In ``tnb_npt`` the per-tag state of 128 tags and the emission's 8-line payload FIFO hold most of the 19,571 flops. Since commit c47fb29 both sizes are parameters of the units, passed down from ``tnb_top`` with the package values as defaults, and ``syn/synth.mk`` sets the reduced sizes of layout:
 
 - ``PNR_PARAMS_tnb_ord``: ``P_HDR_DEPTH`` 16, ``NP_DEPTH`` 16, ``CPL_DEPTH`` 32 and ``ARRIVAL_W`` 6.
-- ``PNR_PARAMS_tnb_npt``: ``TAGS`` 8, ``TAG_W`` 3 and ``SHORT_TAGS`` 2. The completion datapath of ``tnb_npt`` does not scale with the tags and takes about 28,000 cells alone, so only eight tags fit under the limit.
+- ``PNR_PARAMS_tnb_npt``: ``TAGS`` 8, ``TAG_W`` 3 and ``SHORT_TAGS`` 2, the fewest tags that ``tnb_npt`` takes.
+- ``PNR_PARAMS_tnb_npt_tags``, ``PNR_PARAMS_tnb_npt_buf`` and ``PNR_PARAMS_tnb_npt_emit``: the parameters that ``tnb_npt`` passes each piece at eight tags.
+
+The figures below, at these sizes, were measured with ``make pnr-unit-<module> PNR_STAGE=synth`` on the RTL of commit d070777. The parameters of a submodule are those it takes from ``tnb_npt`` at eight tags, and a module without parameters has its only size. Flops are the ``DFF`` cells of ``synth_stat.txt``, and the cells include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - cells after synthesis
+     - flops
+     - macros
+     - laid out
+   * - ``tnb_ord``
+     - ``PNR_PARAMS_tnb_ord``
+     - 32,209
+     - 5,575
+     - 8 ``fakeregfile_128x64``
+     - whole
+   * - ``tnb_npt``
+     - ``PNR_PARAMS_tnb_npt``
+     - 65,341
+     - 9,888
+     - 8 ``fakeram7_64x256``
+     - in three pieces
+   * - ``tnb_npt_tags``
+     - ``TAGS`` 8, ``TAG_W`` 3, ``SHORT_TAGS`` 2
+     - 8,799
+     - 991
+     - 0
+     - as a piece
+   * - ``tnb_npt_reads``
+     - ``TAGS`` 8, ``TAG_W`` 3
+     - 2,437
+     - 323
+     - 0
+     - in ``tnb_npt_tags``
+   * - ``tnb_npt_wheel``
+     - none
+     - 1,243
+     - 189
+     - 0
+     - in ``tnb_npt_tags``
+   * - ``tnb_npt_buf``
+     - ``TAGS`` 8, ``TAG_W`` 3
+     - 13,560
+     - 1,550
+     - 8 ``fakeram7_64x256``
+     - as a piece
+   * - ``tnb_npt_emit``
+     - ``TAGS`` 8, ``TAG_W`` 3
+     - 42,719
+     - 7,366
+     - 0
+     - as a piece, past the limit
+   * - ``tnb_npt_emit_data``
+     - ``TAGS`` 8, ``TAG_W`` 3, ``PLD_DEPTH`` 8
+     - 29,262
+     - 5,196
+     - 0
+     - in ``tnb_npt_emit``
+   * - ``tnb_npt_emit_cpl``
+     - none
+     - 755
+     - 111
+     - 0
+     - in ``tnb_npt_emit``
+   * - ``tnb_npt_emit_heads``
+     - ``TAGS`` 8, ``TAG_W`` 3, ``HEADS`` 16
+     - 1,594
+     - 279
+     - 0
+     - in ``tnb_npt_emit``
+
+``tnb_ord`` fits under the limit at its reduced size and is laid out whole. ``tnb_npt`` does not, even at eight tags, so it is laid out in three pieces, its submodules ``tnb_npt_tags``, ``tnb_npt_buf`` and ``tnb_npt_emit``. Together they have 65,078 cells and 9,907 flops. Only the top level of ``tnb_npt`` belongs to no piece: the registered idle output (one flop behind an AND of four terms) and the three gates that qualify the event with the failed side for the emission. Paths between the pieces cross their ports in layout, so there they are timed against the port delays of the SDC, as paths between units are. Only ``make synth`` times them whole.
+
+``tnb_npt_emit`` has 42,719 cells at eight tags, 2,719 past the limit, and no legal setting makes it smaller. Eight tags are the fewest that ``tnb_npt`` takes, and the depths of the emission's FIFOs (8 headers, 8 payload lines and 2 commands) are local parameters. Its payload datapath ``tnb_npt_emit_data`` alone has 29,262 cells and does not shrink with the tags. The submodules of the emission cannot take its place as pieces, because its own logic outside them would belong to no piece. That is the take stage, the completion plan, the context rows and links of eight tags, the header FIFO and the discard, about 11,100 cells and 1,780 flops by difference. ``make pnr-unit-tnb_npt_emit`` therefore stops at the cell check, and ``tnb_npt`` cannot be laid out completely as configured.
 
 Gate-level checks
 -----------------
 
-``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. The reset is asserted for 32 cycles. The link-up inputs rise 4 cycles after the reset is released, and the reset indications that ``tnb_cont`` gives a unit are driven as it drives them after a global reset (below). Every other input apart from the clock is held at 0. From the last cycle of reset on, for 128 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. On the full netlist the check also fails unless RX ready and the grant of both sides go high in that time, which shows that both sides left their function reset. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
+``make gate-x`` starts the netlist of each unit from X in Icarus Verilog, with the platform's cell models (``*RVT*.v`` and ``empty.v``) and the macro models of ``dv/gate/tnb_gate_macros.v``, which read like the RAM wrappers' own models. ``dv/gate/x_reset.py`` writes the testbench from the netlist's port list. The reset is asserted for 32 cycles. The link-up inputs rise 4 cycles after the reset is released, and the reset indications that ``tnb_cont`` gives a unit are driven as it drives them after a global reset (below). Every other input apart from the clock is held at 0. From the last cycle of reset on, for 128 cycles, every control output is sampled at the falling clock edge, and the check fails on any X or Z bit. On the full netlist the check also fails unless RX ready and the grant of both sides go high in that time, which shows that both sides left their function reset. The control outputs are picked by name: the valids, readies, grants, stream ends and interrupts, the pops, frees, releases and other strobes toward the neighbouring units, and the reset, event and idle outputs of containment. A field that travels with a valid is data, such as a window index, byte enables, the tag and kind of a release or commit, or an output whose name with ``_valid`` added is also an output. The list of each unit is written next to its testbench (``control_outputs.txt``). ``GATE_STAGE=synth`` takes the netlist of the synthesis step (``1_2_yosys.v``) in place of the routed one (``6_final.v``), and ``make gate-x-top`` checks the full netlist of ``make synth`` in the same way.
 
 ``tnb_cont`` holds the function and link reset of both sides high through the global reset. It registers the link state and then the resets, so both fall together 2 cycles after the link-up inputs rise, 6 cycles after the reset is released. Its event, fail, epoch and containment outputs stay low, because no event can occur before a link has been up. The testbench of each unit holds the inputs below high from the start, releases them together after the sixth rising edge that follows the reset, and holds every other reset indication low. The microsecond tick of ``tnb_egr`` is held low as well, since the first tick of ``tnb_cont`` comes 575 cycles after reset, past the checked cycles.
 
@@ -389,12 +466,12 @@ Gate-level checks
      - ``i_func_reset``, ``i_link_reset``
    * - ``tnb_msg``
      - ``i_func_reset``
-   * - ``tnb_ord``, ``tnb_npt``
+   * - ``tnb_ord``, ``tnb_npt`` and its pieces
      - none (their event and fail inputs stay low)
 
 The list is kept in ``dv/gate/x_reset.py``, and a unit missing from it, or a listed input missing from the netlist, fails the check. On ``tnb_cont`` itself the check also compares ``o_a_func_reset``, ``o_b_func_reset``, ``o_a_link_reset`` and ``o_b_link_reset`` with this schedule, and ``o_event``, ``o_event_early``, ``o_fail``, ``o_fail_link``, ``o_fail_stall``, ``o_epoch`` and ``o_contained`` with 0, so a change of its reset latency fails ``make gate-x``.
 
-The results below were measured with ``make gate-x GATE_STAGE=synth`` on the synthesis netlists of the layout runs of commit 4e3e792 (``tnb_rx``) and d1de6ae (``tnb_cfg`` and ``tnb_xlat``, whose RTL is the same in 4e3e792), and on a ``tnb_rx`` netlist of the earlier form of the count of unclassified grants (RTL of d1de6ae). Icarus took at most 4 s to compile and 4 s to simulate a unit.
+The results below were measured with ``make gate-x GATE_STAGE=synth`` on the synthesis netlists of the layout runs of commit 4e3e792 (``tnb_rx``) and d1de6ae (``tnb_cfg`` and ``tnb_xlat``, whose RTL is the same in 4e3e792), on a ``tnb_rx`` netlist of the earlier form of the count of unclassified grants (RTL of d1de6ae), and on the netlists of ``make pnr-unit-<module> PNR_STAGE=synth`` of commit d070777 for the reduced ``tnb_ord`` and ``tnb_npt`` and the pieces of ``tnb_npt``. Icarus took at most 5 s to compile and 6 s to simulate a unit.
 
 .. list-table::
    :header-rows: 1
@@ -419,8 +496,28 @@ The results below were measured with ``make gate-x GATE_STAGE=synth`` on the syn
      - d1de6ae
      - 1 of 5
      - passed
+   * - ``tnb_ord``, reduced
+     - d070777
+     - 9 of 14
+     - passed
+   * - ``tnb_npt``, reduced
+     - d070777
+     - 11 of 20
+     - passed
+   * - ``tnb_npt_tags``
+     - d070777
+     - 7 of 19
+     - passed
+   * - ``tnb_npt_buf``
+     - d070777
+     - 1 of 4
+     - passed
+   * - ``tnb_npt_emit``
+     - d070777
+     - 10 of 22
+     - passed
 
-The earlier ``tnb_rx`` netlist passes when its reset inputs are held low, and its grant goes X in the same cycle after reset as the grants of the full netlist below. No netlist of ``tnb_ord``, ``tnb_npt``, ``tnb_egr``, ``tnb_cont`` or ``tnb_msg`` of the current RTL was at hand, so they have not been checked with the reset indications driven, and the comparison of ``tnb_cont`` with the schedule has not run on a netlist. The same testbench, built by Verilator on the RTL of ``tnb_cont`` (which does not model X), passes, and it fails with 4 off-schedule samples on a copy of that RTL which takes the link reset from the second registered copy of the link state.
+The earlier ``tnb_rx`` netlist passes when its reset inputs are held low, and its grant goes X in the same cycle after reset as the grants of the full netlist below. No netlist of ``tnb_egr``, ``tnb_cont`` or ``tnb_msg`` of the current RTL was at hand, so they have not been checked with the reset indications driven, and the comparison of ``tnb_cont`` with the schedule has not run on a netlist. The same testbench, built by Verilator on the RTL of ``tnb_cont`` (which does not model X), passes, and it fails with 4 off-schedule samples on a copy of that RTL which takes the link reset from the second registered copy of the link state.
 
 With the reset inputs held low, the earlier form of the check passed on the synthesis netlists of every unit at commit 4afeb6f and on the routed netlists of ``tnb_rx`` and ``tnb_cont`` (flow commit ac9b1d7). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run, checked with ``dv/gate/x_reset.py`` directly.
 
@@ -492,6 +589,8 @@ Running
    make pnr PNR_DESIGNS=tnb_egr    layout of one unit
    make pnr-unit-tnb_egr PNR_STAGE=cts
                                    one unit through clock tree synthesis only
+   make pnr-unit-tnb_npt_emit PNR_STAGE=synth
+                                   the cell count of one unit or piece, without layout
    make pnr-latency                insertion delays of the units after clock tree synthesis
 
 ``make synth`` prints the summary by unit. The reports are in ``build/syn/reports/asap7/tnb/base``:
