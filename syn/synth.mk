@@ -40,7 +40,7 @@ $(SYN_DIR)/timing.tcl: syn/synth.mk | $(SYN_DIR)
 	$(file >$@,$(value SYN_TIMING_TCL))
 
 # Synthesis of the full design, then setup timing at the slow corner by unit
-synth: syn-flow-check
+synth: syn-flow-check | $(SYN_DIR)
 	@start=$$(date +%s); \
 	$(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1 \
 	  || { tail -n 40 $(SYN_DIR)/synth.log; echo "synth: FAILED ($(SYN_DIR)/synth.log)"; exit 1; }; \
