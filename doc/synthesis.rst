@@ -244,7 +244,7 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named below and read back with ``make pnr-report``. Their RTL is that of this release. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of ``tnb_cfg``, ``tnb_xlat`` and ``tnb_cont`` is that of this release. The RTL of ``tnb_rx`` and ``tnb_egr`` has changed since the commit named (see the README's Known issues). Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
@@ -263,15 +263,41 @@ Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`
      - routed
      - router violations
    * - ``tnb_rx``
-     - 488648d
-     - 18,826
-     - 5,822
-     - 2,720.7
-     - 48.2 %
-     - 180.3
-     - 50.4
-     - 772.4
-     - 15.6
+     - 4e3e792
+     - 18,635
+     - 5,678
+     - 2,707.8
+     - 48.0 %
+     - 181.1
+     - 54.4
+     - 728.7
+     - 14.1
+     - timed
+     - yes
+     - 0
+   * - ``tnb_xlat``
+     - d1de6ae
+     - 10,887
+     - 908
+     - 2,737.0
+     - 39.8 %
+     - 276.4
+     - 78.1
+     - 857.6
+     - 12.0
+     - timed
+     - yes
+     - 0
+   * - ``tnb_cfg``
+     - d1de6ae
+     - 31,984
+     - 3,056
+     - 4,269.5
+     - 42.2 %
+     - 247.9
+     - 78.7
+     - 808.9
+     - 16.3
      - timed
      - yes
      - 0
@@ -302,11 +328,13 @@ Under the current SDC three units were laid out, each by ``make pnr-unit-<unit>`
      - yes
      - 0
 
-- ``tnb_rx`` (13,410 cells after synthesis) found 880 endpoints failing hold in clock tree synthesis, the worst at -57.8 ps on the receive pipeline's data, and 3,047 buffers (8.9 % of its area) mended them. Its worst setup path runs from ``i_func_reset`` to the grant count ``np_free_r``. Detailed routing took 58 minutes and 6.1 GB.
+- ``tnb_rx`` (13,349 cells after synthesis) found 849 endpoints failing hold in clock tree synthesis and 2,898 hold buffers mended them. Detailed routing took 30 minutes and 5.9 GB.
+- ``tnb_xlat`` (11,253 cells after synthesis) found 216 endpoints failing hold in clock tree synthesis and 321 hold buffers mended them. Detailed routing took 45 minutes and 6.7 GB.
+- ``tnb_cfg`` (30,319 cells after synthesis) found 531 endpoints failing hold in clock tree synthesis and 1,126 hold buffers mended them. Detailed routing took 67 minutes and 9.7 GB.
 - ``tnb_egr`` (27,595 cells after synthesis) found 2,945 endpoints failing hold in clock tree synthesis, the worst at -39.5 ps, and 6,347 buffers (10.6 %) mended them. Its worst setup path at WC runs from ``i_fail`` to the MSI-X stage. Detailed routing took 97 minutes and 10.9 GB.
 - ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
 
-``tnb_cfg``, ``tnb_xlat``, ``tnb_msg``, the reduced ``tnb_ord`` and the pieces of ``tnb_npt`` have no layout under the current SDC. Under the earlier SDCs, whose port delays referred to the ideal edge of ``i_clk`` or to a virtual clock with a latency range spanning both corners, the older RTL of ``tnb_xlat`` (commit 4550828) routed with no violation and missed BC hold by 26.2 ps on outputs captured at the top of that range, ``tnb_cfg`` was stopped during detailed routing to save memory, and ``tnb_msg`` was never laid out with this flow.
+``tnb_msg``, the reduced ``tnb_ord`` and the pieces of ``tnb_npt`` have no layout under the current SDC.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
