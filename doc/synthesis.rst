@@ -350,8 +350,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - macros
      - laid out
    * - ``tnb_rx``
-     - 488648d
-     - 13,410
+     - 4e3e792
+     - 13,349
      - 0
      - yes
    * - ``tnb_xlat``
@@ -370,8 +370,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
      - only at a reduced size, in three pieces
    * - ``tnb_cfg``
-     - 86bc774
-     - 30,002
+     - d1de6ae
+     - 30,319
      - 0
      - yes
    * - ``tnb_egr``
