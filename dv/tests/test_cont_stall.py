@@ -10,7 +10,7 @@ from tb.model import (
     REG_STALL_TIMEOUT, STATUS_CONTAINED, STATUS_FLUSHED, STATUS_IN_RESET,
 )
 from tb.memory import Answer
-from tb.msg_model import EVENT_VECTOR_RESET, REG_PEER_SPAD, REG_SPAD, SPADS
+from tb.msg_model import EVENT_VECTOR_RESET, REG_DB_STATUS, REG_PEER_DB_SET, REG_PEER_SPAD, REG_SPAD, SPADS
 from tb.scoreboard import PIECE_READS
 from test_cont import (
     BOUND, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_record, place_offset, reenumerate,
@@ -43,7 +43,8 @@ class MidWriteStall:
     host follows the first write directly, and with peers, that many PEER_SPAD writes toward the stalled side
     follow it."""
 
-    def __init__(self, env, stalled, beats_taken, behind=BEHIND, mixed=True, read_first=False, peers=0):
+    def __init__(self, env, stalled, beats_taken, behind=BEHIND, mixed=True, read_first=False, peers=0,
+                 microseconds=STALL_US):
         self.env = env
         self.far = stalled
         self.near = stalled.peer
@@ -53,6 +54,7 @@ class MidWriteStall:
         self.read_first = read_first
         self.peer_count = peers
         self.peers = {}  # PEER_SPAD number to value
+        self.microseconds = microseconds
         self.header_cycle = None
         self.earliest = self.latest = None
         self.first = None
@@ -96,7 +98,7 @@ class MidWriteStall:
     async def begin(self):
         env = self.env
         far = self.far
-        await far.host.bar0_write(REG_STALL_TIMEOUT, [STALL_US])
+        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
         far.ctrl.tx_pause(0)
         await env.quiesce()
         self.events_mark = self.events_view.mark()
@@ -155,7 +157,7 @@ class MidWriteStall:
         of the live side show where it fell."""
         env = self.env
         name = self.far.name
-        earliest = self.header_cycle + STALL_US * CYCLES_PER_US
+        earliest = self.header_cycle + self.microseconds * CYCLES_PER_US
         latest = earliest + CYCLES_PER_US
         self.earliest, self.latest = earliest, latest
         assert env.cycle < earliest - 200, f"TX {name} stopped in cycle {self.header_cycle}, too late to place the event"
@@ -340,6 +342,174 @@ async def test_stall_with_peer_writes_behind_started_write(dut):
     spads = {number: (await bar0(env.b, REG_SPAD + 4 * number))[0] for number in numbers}
     assert not any(spads.values()), f"{what}: scratchpads {spads} of side B written after its function reset"
     env.check()
+
+
+# PEER WRITES BETWEEN THE HELD WRITE AND THE WRITES BEHIND IT
+PEER_STALL_US = 2
+PROBE_WRITES = 300
+PROBE_OFFSET = 0xC_0000  # one-DW writes sent while contained, apart from the stall's own writes
+PROBE_LIMIT = 4_000
+
+
+class PeerBetweenStall(MidWriteStall):
+    """TX B takes the header of a write from A and then nothing more. Host A then sends peer writes toward B and
+    window writes of the given sizes behind them, so every TLP that waits at B's egress sits behind a peer write
+    that the held write keeps from being applied."""
+
+    def __init__(self, env, peers, sizes, held_bytes=STALLED_BYTES):
+        super().__init__(env, env.b, 1, behind=len(sizes), mixed=False, microseconds=PEER_STALL_US)
+        self.peer_writes = peers  # (BAR0 offset, DWs) of each peer write
+        self.sizes = sizes
+        self.held_bytes = held_bytes
+        self.probe_writes = 0
+
+    @property
+    def dropped(self):
+        return super().dropped + self.probe_writes
+
+    async def begin(self):
+        env = self.env
+        far = self.far
+        host = self.near.host
+        rng = env.rng
+        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
+        far.ctrl.tx_pause(0)
+        await env.quiesce()
+        self.events_mark = self.events_view.mark()
+
+        stopper = cocotb.start_soon(far.ctrl.hold_tx_after(self.beats_taken, "the first write"))
+        self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(self.held_bytes)))
+        await stopper
+        env.model.cont.pending = True
+        await env.cycles(1)
+        assert far.ctrl.tx_beats, f"TX {far.name} shows no TLP in flight after it stopped"
+        self.header_cycle = far.ctrl.tx_start
+
+        peers = [posted_write_tlp(self.near, offset, values) for offset, values in self.peer_writes]
+        for tlp in peers:
+            host.send(tlp)
+        for number, size in enumerate(self.sizes, start=1):
+            self.behind.append(host.window_write(0, self.offset(number), bytes(rng.getrandbits(8) for _ in range(size))))
+        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers + self.behind), 1_000,
+                           f"the peer writes and the writes behind taken on RX {self.near.name}")
+
+    async def live_host_not_held(self, what):
+        """While TX B stays stopped, host A sends one-DW window writes toward B and a BAR0 read behind them. They
+        are dropped at ingress, so RX A takes them all and the read completes."""
+        env = self.env
+        host = self.near.host
+        rng = env.rng
+        self.probe_writes = PROBE_WRITES
+        writes = [host.window_write(0, place_offset(PLACE, PROBE_OFFSET + 4 * number),
+                                    rng.getrandbits(32).to_bytes(4, "little")) for number in range(PROBE_WRITES)]
+        read = cocotb.start_soon(bar0(self.near, REG_CONT_STATUS))
+        sent = env.cycle
+        for _ in range(PROBE_LIMIT):
+            if read.done():
+                break
+            await env.cycles(1)
+        taken = sum(1 for tlp in writes if getattr(tlp, "rx_end", None) is not None)
+        assert read.done(), \
+            f"{what}: host A held, RX A took {taken} of {PROBE_WRITES} one-DW writes toward B and not the BAR0 read " \
+            f"behind them within {PROBE_LIMIT} cycles"
+        assert taken == PROBE_WRITES, f"{what}: RX A took {taken} of {PROBE_WRITES} writes ahead of the BAR0 read"
+        status = read.result()[0]
+        assert status & STATUS_CONTAINED, f"{what}: CONT_STATUS {status:#x} behind the writes, not contained"
+        env.log.info("%s: BAR0 read behind %d one-DW writes answered %d cycles after they were queued", what,
+                     PROBE_WRITES, env.cycle - sent)
+
+
+def small_sizes(env):
+    return [4 * env.rng.randint(1, 16) for _ in range(4)]
+
+
+async def peer_between_round(env, what, peers, sizes, held_bytes=STALLED_BYTES):
+    """The stall with peer writes between the held write and the writes behind it, up to re-arm."""
+    stall = PeerBetweenStall(env, peers, sizes, held_bytes)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    await stall.live_host_not_held(what)
+    await stall.resume_and_rearm(what, mark, traffic=False)
+
+
+async def check_peer_registers(env, what, offsets):
+    """The peer writes were committed before the event of B, which leaves B's registers as its reset made them."""
+    values = {offset: (await bar0(env.b, offset))[0] for offset in offsets}
+    written = {f"{offset:#x}": f"{value:#x}" for offset, value in values.items() if value}
+    assert not written, f"{what}: side B registers {written} after its function reset"
+    await env.quiesce()
+    env.check()
+
+
+def spad_writes(env, numbers):
+    return [(REG_PEER_SPAD + 4 * number, [env.rng.getrandbits(32) | 1]) for number in numbers]
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_small_writes_behind_held_write(dut):
+    """Control for the tests below, with no peer write: TX B stops after the header of a 256-byte write from A and
+    four writes of 1 to 16 DW wait behind it. The stall event comes within STALL_TIMEOUT of 2 us plus 1 us of
+    that header, the held write completes once the partner resumes, the four writes and the 300 sent while
+    contained are counted, and host A's BAR0 read behind those 300 completes."""
+    env = await start(dut, "stall_small_behind_coral", watchdog=200_000)
+    await peer_between_round(env, "TX B stopped with small writes behind", [], small_sizes(env))
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_peer_spad_between_held_write_and_writes_behind(dut):
+    """As the control, with a PEER_SPADn write from A between the held write and the four writes behind it."""
+    what = "TX B stopped with a PEER_SPADn write between"
+    env = await start(dut, "stall_spad_between_ruby", watchdog=200_000)
+    number = env.rng.randrange(SPADS)
+    await peer_between_round(env, what, spad_writes(env, [number]), small_sizes(env))
+    await check_peer_registers(env, what, [REG_SPAD + 4 * number])
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_peer_doorbell_between_held_write_and_writes_behind(dut):
+    """As the control, with a PEER_DB_SET write from A between the held write and the four writes behind it."""
+    what = "TX B stopped with a PEER_DB_SET write between"
+    env = await start(dut, "stall_doorbell_between_amber", watchdog=200_000)
+    bits = env.rng.getrandbits(32) | 1
+    await peer_between_round(env, what, [(REG_PEER_DB_SET, [bits])], small_sizes(env))
+    await check_peer_registers(env, what, [REG_DB_STATUS])
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_several_peer_writes_between_held_write_and_writes_behind(dut):
+    """As the control, with four peer writes from A between the held write and the four writes behind it: a
+    PEER_SPADn write, a PEER_DB_SET write, a two-DW write of two PEER_SPADn and another PEER_SPADn write."""
+    what = "TX B stopped with four peer writes between"
+    env = await start(dut, "stall_peers_between_topaz", watchdog=200_000)
+    numbers = env.rng.sample(range(SPADS - 1), 3)
+    single = spad_writes(env, [numbers[0]])
+    pair = [(REG_PEER_SPAD + 4 * numbers[1], [env.rng.getrandbits(32) | 1, env.rng.getrandbits(32) | 1])]
+    peers = single + [(REG_PEER_DB_SET, [env.rng.getrandbits(32) | 1])] + pair + spad_writes(env, [numbers[2]])
+    await peer_between_round(env, what, peers, small_sizes(env))
+    offsets = [REG_SPAD + 4 * number for number in numbers] + [REG_SPAD + 4 * numbers[1] + 4, REG_DB_STATUS]
+    await check_peer_registers(env, what, offsets)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_peer_write_between_and_split_writes_behind(dut):
+    """Side B's Max_Payload_Size is 128 bytes. TX B stops after the header of a 128-byte write from A, which
+    leaves whole, and a PEER_SPADn write sits between it and four writes of 33 to 64 DW, each split in two
+    toward B. All four are dropped at the event and counted once each."""
+    what = "TX B stopped with a PEER_SPADn write between and split writes behind"
+    env = await start(dut, "stall_split_between_opal", watchdog=200_000, mps=(256, 128))
+    number = env.rng.randrange(SPADS)
+    sizes = [4 * env.rng.randint(33, 64) for _ in range(4)]
+    await peer_between_round(env, what, spad_writes(env, [number]), sizes, held_bytes=128)
+    await check_peer_registers(env, what, [REG_SPAD + 4 * number])
 
 
 @cocotb.test()

@@ -115,7 +115,7 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so the controller keeps its unused grants across it, as the bridge does (Reset).
 - A stranded read's drop release waits until no release of any kind has left the head for three cycles. A host whose reads are answered at about one release per cycle could hold it off and delay the end of the flush and the re-arm. This was found by reading the RTL and has not been seen in a test.
 - A peer write is applied in the bridge and is not a TLP that waits at the egress, so peer writes alone behind a write held in the middle of its TLP raise no egress stall (interface specification, Containment). They stay unretired until that write's last beat has been taken, and once they fill the posted queue RX of the writing side holds `tready` low, so a host that sends only peer writes toward a stalled partner can hang. This was found by reading the RTL and no test sends such a stream.
-- After an egress stall of side Y with a write held in the middle of its TLP on TX Y, the writes toward Y that the event drops from the queues retire and free their payload beats only once the held write's beats have left the payload FIFO. Window writes that the live host sends while contained take arrival numbers behind them, so after about 58 such writes RX of the live side holds `tready` low until TX Y takes beats again, and with the posted queue toward Y full at the event it is held from the start. A probe test found this (three or more beats of the held write left), and no test of it is in `make test` yet.
+- `test_cont_stall.test_stall_with_small_writes_behind_held_write` fails. After the egress stall event of side B, with a 64-DW write from A held on TX B after its header beat, RX A takes about 58 of 300 one-DW window writes that host A sends toward B while contained and then holds `o_a_rx_tready` low until TX B takes beats again, so a BAR0 read behind them waits. The specification drops such writes at ingress (Containment, Events). In probes from the ports RX A was held when three or more beats of the held write were left on TX B (a 192-byte write, or a 256-byte write with one or two beats taken) and not with two or fewer (a 128-byte write, or a 256-byte write with three beats taken).
 - `tnb_cont` orders an arm write, a record clear and a `CONT_DROPPED` write with an event by a fixed lag of five cycles from the RX handshake of the write's last beat to its pulse at `tnb_cont` (`CONT_WRITE_LAG`). The lag is asserted at the top in every simulation (`a_a_cont_write_lag`, `a_b_cont_write_lag`), and a stage added on that path must change the value.
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
 - The reference model misses a far completion that an FLR discards in the receive pipeline, so the later parts of that read fail the Lower Address check at the bridge, which logs them (cause 9) while the model does not expect it. `test_reset_edges` therefore holds the failed side's far completions around each FLR.
