@@ -745,7 +745,7 @@ On every event:
 - Completions, local completions, error messages and MSI-X writes toward the failed side that have not started on its TX are dropped, except the completions owed to requests behind an Initiate Function Level Reset (below). An Initiate Function Level Reset starts only after the completion of its own configuration write has started, so that completion is always sent.
 - On codes 1 and 2 the failed side's TX stops at once, and a TLP in the middle of its beats is cut short (its controller discards it, as for any TLP in flight when its link resets). Completions still in the failed side's receive pipeline are discarded without a log. On codes 3 and 4 the failed side's TX stops once the TLPs that had started are sent, and on code 5 once the TLPs that an egress stall finishes are sent, as described below. On codes 3 to 5, on RX the remaining beats of a TLP interrupted by the reset are discarded through ``tlast`` before a new header is parsed.
 - TLPs received on the failed side before its function reset ended, and not yet handled, are discarded without a response, except the configuration requests behind an Initiate Function Level Reset (below). Posted writes discarded this way from the failed side's receive pipeline are not counted in ``CONT_DROPPED``, while those already queued are.
-- Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
+- Window traffic received on the live side while contained, or received before the event and still in the receive pipeline, is handled at ingress: a posted write (or doorbell or scratchpad write toward the peer) is dropped and counted in ``CONT_DROPPED``, and a read gets the synthesized response. RX of the live side takes such traffic whether or not TX of the failed side takes beats, because the writes the event dropped leave the queues toward the failed side without waiting for the TLP on its port. Configuration requests and BAR0 accesses are handled normally on both sides. Containment comes before the checks of Windows, so such a request is dropped or answered this way even if its segment is invalid or side Y's Bus Master Enable is clear (as it is during side Y's function reset), and it is not logged with a window cause.
 - The live side gets an MSI-X write on its ``EVENT_VECTOR`` (see Doorbells, scratchpads and MSI-X). No interrupt is raised when both sides failed.
 
 Requests behind an Initiate Function Level Reset are the TLPs taken on RX X after the configuration write that set Initiate Function Level Reset and before the function reset it starts. The last of them can be taken in the cycle after that write's completion starts on TX X, because RX X ready is low from the next cycle on. They are handled as follows:

@@ -825,14 +825,14 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
 
 The controller model keeps its unused grants across the function reset that a stall starts, because that reset is not seen at the ports, and the bridge keeps counting them (Reset). A 33rd unused grant fails the test.
 
-Peer writes between a held write and the writes behind it (``test_cont_stall.py``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Writes held behind a stalled write (``test_cont_stall.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A, and host A then sends peer writes toward B and four window writes behind them. The peer writes are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
+Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A (or the beats a test names), and host A then sends peer writes toward B and window writes behind them. Peer writes, where a test sends them, are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
 
 - the event within 2 us plus 1 us of the header, by ``CONT_STATUS`` polls from A every 40 cycles;
 - while TX B stays stopped, 300 one-DW window writes from host A toward B and a BAR0 read behind them, which RX A must all take and answer within 4,000 cycles, because they are dropped at ingress;
-- once the partner resumes, the held write and nothing else of the stall completes on TX B, and ``CONT_DROPPED`` is exactly the four writes behind plus the 300, and matches the model;
+- once the partner resumes, the held write, the write chosen behind its last beat if any, and nothing else of the stall completes on TX B, and ``CONT_DROPPED`` is exactly the other writes behind plus the 300, and matches the model;
 - side B's registers that the peer writes named read as B's function reset left them.
 
 .. list-table::
@@ -851,6 +851,10 @@ Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds 
      - the same with four peer writes between: ``PEER_SPADn``, ``PEER_DB_SET``, a two-DW write of two ``PEER_SPADn`` and another ``PEER_SPADn``
    * - ``test_stall_with_peer_write_between_and_split_writes_behind``
      - side B with Max_Payload_Size 128 bytes, a 128-byte held write that leaves whole, a ``PEER_SPADn`` write between and four writes of 33 to 64 DW behind, each split in two and counted once
+   * - ``test_stall_with_full_posted_queue_toward_stalled_side``
+     - 40 writes of 256 bytes behind the held write, more than the P queue toward B holds. RX A must still hold some of them 500 cycles after TX B stopped, so the P queue toward B is full when the event comes, and it takes the rest once the event has dropped the queued ones
+   * - ``test_stall_with_write_chosen_behind_last_beat``
+     - TX B stops with the last beat of the held write on its port, so the first of four small writes behind it is chosen and its header waits in the TX register slice until the partner resumes
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

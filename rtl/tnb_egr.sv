@@ -29,6 +29,8 @@ module tnb_egr
     input  logic                        i_pld_valid,
     input  logic       [    DATA_W-1:0] i_pld_data,
     output logic                        o_pld_pop,
+    output logic                        o_pld_trim,          // trim the posted payload FIFO
+    output logic       [ P_PLD_PTR_W:0] o_pld_owed,          // posted FIFO beats still owed
     input  logic                        i_np_valid,
     input  np_desc_t                    i_np_desc,
     output logic                        o_np_pop,
@@ -145,38 +147,39 @@ module tnb_egr
   end
 
   // STAGED SOURCES
-  logic       [ SOURCES-1:0]               stage_valid;
-  tlp_hdr_t                                stage_hdr                 [SOURCES];
-  logic       [ SOURCES-1:0]               stage_4dw;
-  logic       [ BEATS_W-1:0]               stage_beats               [SOURCES];
-  logic       [ BEAT_DW-1:0]               stage_last_dw             [SOURCES];
-  logic       [INLINE_W-1:0]               stage_data                [SOURCES];
-  logic                                    posted_retire;
-  logic       [ SOURCES-1:0][LENGTH_W-1:0] need_dw;
-  logic       [ SOURCES-1:0][LENGTH_W-1:0] need_dw_granted;
-  logic       [ SOURCES-1:0]               grant;
-  logic       [ SOURCES-1:0]               pop;
-  logic       [ SOURCES-1:0]               advance;
-  npt_issue_t                              read_issue;
-  logic                                    posted_pld_pop;
-  logic                                    posted_drop_retire;
-  logic                                    posted_drop;
-  logic                                    posted_advance;
-  logic                                    posted_empty;
-  logic                                    posted_waiting;
-  logic                                    read_empty;
-  logic                                    forwarded_empty;
-  logic                                    forwarded_discard;
-  logic                                    forwarded_advance;
-  logic                                    unused_completion_advance;
-  logic                                    unused_message_advance;
-  logic                                    unused_msix_advance;
-  logic                                    unused_completion_discard;
-  logic                                    unused_completion_empty;
-  logic                                    unused_message_discard;
-  logic                                    unused_message_empty;
-  logic                                    unused_msix_discard;
-  logic                                    unused_msix_empty;
+  logic       [  SOURCES-1:0]               stage_valid;
+  tlp_hdr_t                                 stage_hdr                 [SOURCES];
+  logic       [  SOURCES-1:0]               stage_4dw;
+  logic       [  BEATS_W-1:0]               stage_beats               [SOURCES];
+  logic       [  BEAT_DW-1:0]               stage_last_dw             [SOURCES];
+  logic       [ INLINE_W-1:0]               stage_data                [SOURCES];
+  logic                                     posted_retire;
+  logic       [  SOURCES-1:0][LENGTH_W-1:0] need_dw;
+  logic       [  SOURCES-1:0][LENGTH_W-1:0] need_dw_granted;
+  logic       [  SOURCES-1:0]               grant;
+  logic       [  SOURCES-1:0]               pop;
+  logic       [  SOURCES-1:0]               advance;
+  npt_issue_t                               read_issue;
+  logic                                     posted_pld_pop;
+  logic       [P_PLD_PTR_W:0]               posted_owed;
+  logic                                     posted_drop_retire;
+  logic                                     posted_drop;
+  logic                                     posted_advance;
+  logic                                     posted_empty;
+  logic                                     posted_waiting;
+  logic                                     read_empty;
+  logic                                     forwarded_empty;
+  logic                                     forwarded_discard;
+  logic                                     forwarded_advance;
+  logic                                     unused_completion_advance;
+  logic                                     unused_message_advance;
+  logic                                     unused_msix_advance;
+  logic                                     unused_completion_discard;
+  logic                                     unused_completion_empty;
+  logic                                     unused_message_discard;
+  logic                                     unused_message_empty;
+  logic                                     unused_msix_discard;
+  logic                                     unused_msix_empty;
 
   tnb_egr_post u_post (
       .i_clk            (i_clk),
@@ -192,6 +195,7 @@ module tnb_egr
       .i_pld_free       (posted_free),
       .i_writes_started (posted_started),
       .o_pld_pop        (posted_pld_pop),
+      .o_pld_owed       (posted_owed),
       .o_retire         (posted_drop_retire),
       .o_drop           (posted_drop),
       .o_marker_valid   (o_marker_valid),
@@ -404,15 +408,16 @@ module tnb_egr
   );
 
   // TX BEATS
-  logic                started;
-  logic [SOURCE_W-1:0] started_source;
-  logic                started_retire;
-  logic                cut_retire;
-  logic                discard_retire;
-  logic                tx_pld_pop;
-  logic                tx_fcpl_pld_pop;
-  logic                tx_waiting;
-  logic                tx_window_busy;
+  logic                 started;
+  logic [ SOURCE_W-1:0] started_source;
+  logic                 started_retire;
+  logic                 cut_retire;
+  logic                 discard_retire;
+  logic                 tx_pld_pop;
+  logic [P_PLD_PTR_W:0] tx_posted_owed;
+  logic                 tx_fcpl_pld_pop;
+  logic                 tx_waiting;
+  logic                 tx_window_busy;
 
   tnb_egr_tx #(
       .SOURCES      (SOURCES),
@@ -456,6 +461,7 @@ module tnb_egr
       .o_discard_retire(discard_retire),
       .o_posted_free   (posted_free),
       .o_posted_started(posted_started),
+      .o_posted_owed   (tx_posted_owed),
       .o_forwarded_free(forwarded_free),
       .o_waiting       (tx_waiting),
       .o_window_busy   (tx_window_busy),
@@ -575,6 +581,12 @@ module tnb_egr
   assign o_msg_pop = pop[SRC_MESSAGE];
   assign o_msix_pop = pop[SRC_MSIX];
   assign o_pld_pop = tx_pld_pop || posted_pld_pop;
+
+  // PAYLOAD TRIM
+  // In the cycle after an event every entry it dropped is marked and a chosen TLP it discarded is
+  // known, so the beats still owed are counted then
+  assign o_pld_trim = event_d_r;
+  assign o_pld_owed = posted_owed + tx_posted_owed;
   assign o_fcpl_pld_pop = tx_fcpl_pld_pop || forwarded_discard;
   assign o_issue_valid = grant[SRC_READ];
   assign o_issue = read_issue;

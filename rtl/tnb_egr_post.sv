@@ -14,7 +14,8 @@ module tnb_egr_post
     input  logic       [         63:0] i_pld_data,        // lanes 0 and 1 of the payload head
     input  logic                       i_pld_free,        // no granted write still owes FIFO beats
     input  logic                       i_writes_started,  // every granted write has started
-    output logic                       o_pld_pop,         // beat of a dropped write or a marker
+    output logic                       o_pld_pop,         // beat of a marker
+    output logic       [P_PLD_PTR_W:0] o_pld_owed,        // FIFO beats of kept markers and writes
     output logic                       o_retire,          // dropped write or marker retired
     output logic                       o_drop,
     output logic                       o_marker_valid,
@@ -243,23 +244,26 @@ module tnb_egr_post
   } due_t;
 
   logic                   apply;
-  logic                   apply_now;  // applied with its beat read in the same cycle
+  logic                   apply_now;  // applied and retired in the same cycle
   logic                   due_push;
   logic                   due_pop;
   logic                   due_valid;
   logic                   due_full;
   due_t                   due_head;
-  logic [DUE_COUNT_W-1:0] unused_due_count;
+  logic [DUE_COUNT_W-1:0] due_count;
   logic [DUE_COUNT_W-1:0] unused_due_free;
   logic                   quiet_r;  // this side failed, due markers leave its registers alone
   logic                   quiet_nxt;
   logic                   quiet;
+  logic                   marker_go;  // the next marker can retire this cycle
   due_t                   due_entry;
 
+  // A quiet marker does not read its beat, which the trim after the event drops with the others
+  assign marker_go = quiet || (i_pld_free && i_pld_valid);
   assign apply = head_marker && i_writes_started;
-  assign apply_now = apply && !due_valid && i_pld_free && i_pld_valid;
+  assign apply_now = apply && !due_valid && marker_go;
   assign due_push = apply && !apply_now;
-  assign due_pop = due_valid && i_pld_free && i_pld_valid;
+  assign due_pop = due_valid && marker_go;
   assign due_entry = '{dw: head.marker_dw, dw_en: head.marker_dw_en};
 
   tnb_fifo #(
@@ -274,29 +278,22 @@ module tnb_egr_post
       .o_valid(due_valid),
       .o_data (due_head),
       .o_full (due_full),
-      .o_count(unused_due_count),
+      .o_count(due_count),
       .o_free (unused_due_free)
   );
 
   // A marker kept when this side fails was applied before its function reset, which clears what
-  // it wrote. Its beat is still read later, after that reset may have ended, so it is discarded.
+  // it wrote, so it retires without a write and without its beat.
   assign quiet = quiet_r || (i_event && i_fail);
   assign quiet_nxt = (i_event && i_fail) || (quiet_r && (due_valid || marker_live_r));
 
   // DROPS
-  // A dropped write pops its beats only after every granted write and every due marker has
-  // popped its own, so the payload FIFO is read in order. One beat per cycle, one write at a time.
-  logic               drop_go;
-  logic               drop_last;
-  logic               drop_done;
-  logic [BEATS_W-1:0] drop_count_r;  // beats of the head popped so far
-  logic [BEATS_W-1:0] drop_count_nxt;
+  // A dropped write leaves without its beats, which the trim after the event takes out of the
+  // payload FIFO. It only waits for the writes and markers ahead of it to retire, one per cycle.
+  logic drop_go;
 
-  assign drop_go = head_valid && head_drop && !due_valid && i_pld_free && i_pld_valid;
-  assign drop_last = (drop_count_r + 1'b1 == head.beats);
-  assign drop_done = drop_go && drop_last;
-  assign drop_count_nxt = drop_done ? '0 : drop_go ? drop_count_r + 1'b1 : drop_count_r;
-  assign leave = drop_done || apply;
+  assign drop_go = head_valid && head_drop && !due_valid && i_writes_started;
+  assign leave   = drop_go || apply;
 
   always_comb begin
     part2_live_nxt = part2_live_r;
@@ -328,13 +325,11 @@ module tnb_egr_post
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_count_r  <= '0;
       part2_live_r  <= 1'b0;
       marker_live_r <= 1'b0;
       part2_mark_r  <= 1'b0;
       quiet_r       <= 1'b0;
     end else begin
-      drop_count_r  <= drop_count_nxt;
       part2_live_r  <= part2_live_nxt;
       marker_live_r <= marker_live_nxt;
       part2_mark_r  <= part2_mark_nxt;
@@ -342,9 +337,9 @@ module tnb_egr_post
     end
   end
 
-  assign o_pld_pop      = drop_go || apply_now || due_pop;
-  assign o_retire       = (drop_done && head.retire) || apply_now || due_pop;
-  assign o_drop         = drop_done && head.retire;
+  assign o_pld_pop      = (apply_now || due_pop) && !quiet;
+  assign o_retire       = (drop_go && head.retire) || apply_now || due_pop;
+  assign o_drop         = drop_go && head.retire;
   assign o_marker_valid = (apply_now || due_pop) && !quiet;
   assign o_marker_dw    = due_valid ? due_head.dw : head.marker_dw;
   assign o_marker_dw_en = due_valid ? due_head.dw_en : head.marker_dw_en;
@@ -403,6 +398,19 @@ module tnb_egr_post
   assign part2_kept = part2_wait_r && (!part2_mark_r || part2_live_r);
   assign o_waiting  = head_write || part2_kept;
 
+  // OWED BEATS
+  // Beats that the kept entries still read from the payload FIFO, counted for the trim in the cycle
+  // after an event, when every entry the event dropped is marked. A quiet marker owes none.
+  localparam int OWED_W = P_PLD_PTR_W + 1;
+
+  logic [OWED_W-1:0] marker_beats;
+  logic [OWED_W-1:0] write_beats;
+
+  assign marker_beats = quiet_r ? '0 : OWED_W'(due_count) + OWED_W'(head_marker);
+  assign write_beats = (head_write ? OWED_W'(head.beats) : '0) +
+      (part2_kept ? OWED_W'(part2_beats_r) : '0);
+  assign o_pld_owed = marker_beats + write_beats;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_desc_length :
@@ -431,11 +439,14 @@ module tnb_egr_post
 
   a_beat_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (due_valid || apply || (head_valid && head_drop)) && i_pld_free |-> i_pld_valid);
+      (due_valid || apply) && !quiet && i_pld_free |-> i_pld_valid);
 
-  a_drop_count_in_range :
+  a_drop_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drop_count_r != '0 |-> head_valid && head_drop && drop_count_r < head.beats);
+      drop_go |-> !apply && !due_pop && !i_grant);
+
+  a_due_behind_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_valid |-> i_writes_started);
 
   a_free_after_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pld_free |-> i_writes_started);

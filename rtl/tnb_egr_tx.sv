@@ -46,6 +46,7 @@ module tnb_egr_tx
     output logic o_discard_retire,
     output logic o_posted_free,  // no chosen write owes FIFO beats
     output logic o_posted_started,  // every chosen write has started
+    output logic [P_PLD_PTR_W:0] o_posted_owed,  // posted FIFO beats still to pop
     output logic o_forwarded_free,
     output logic o_waiting,  // a TLP is chosen or its header waits
     output logic o_window_busy,
@@ -151,6 +152,7 @@ module tnb_egr_tx
   logic                    payload_load;
   logic                    header_load;
   logic                    discard_move;
+  logic                    posted_discard;
   logic                    sel_free;
   logic                    rest_done;
   logic                    decide;
@@ -163,7 +165,8 @@ module tnb_egr_tx
   assign payload_load = payload_step && !act_discard_r;
   assign header_load = room && !act_valid_r && sel_valid_r && sel_ready && !sel_discard_r &&
       !i_link_cut;
-  assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r;
+  assign discard_move = !act_valid_r && sel_valid_r && sel_discard_r &&
+      (sel_source_r != SOURCE_W'(SRC_POSTED));
 
   // A chosen TLP whose header enters the slice in the event cycle is sent with the one on the port.
   // One discarded by an earlier event is not marked again, because it may be moving out this cycle.
@@ -191,7 +194,7 @@ module tnb_egr_tx
     sel_data_nxt    = sel_data_r;
     sel_discard_nxt = sel_discard_r;
 
-    if (header_load || discard_move) begin
+    if (header_load || discard_move || posted_discard) begin
       sel_valid_nxt   = 1'b0;
       sel_discard_nxt = 1'b0;
     end
@@ -419,7 +422,7 @@ module tnb_egr_tx
   assign o_started_source = out_source_r;
   assign o_started_retire = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
   assign o_cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
-  assign o_discard_retire = discard_move && (sel_source_r == SOURCE_W'(SRC_POSTED)) && sel_retire_r;
+  assign o_discard_retire = posted_discard && sel_retire_r;
 
   // CREDIT REFUNDS
   // The credits of a granted TLP are given back when it is dropped before the port takes its
@@ -449,7 +452,7 @@ module tnb_egr_tx
     refund_valid_nxt[REFUND_SKID]    = i_link_cut && skid_valid_r && skid_header_r;
     refund_source_nxt[REFUND_SKID]   = skid_source_r;
     refund_dw_nxt[REFUND_SKID]       = payload_dw(skid_data_r[31:29], skid_data_r[LENGTH_W-1:0]);
-    refund_valid_nxt[REFUND_CHOSEN]  = discard_move;
+    refund_valid_nxt[REFUND_CHOSEN]  = discard_move || posted_discard;
     refund_source_nxt[REFUND_CHOSEN] = sel_source_r;
     refund_dw_nxt[REFUND_CHOSEN]     = payload_dw(sel_hdr_r[0][31:29], sel_hdr_r[0][LENGTH_W-1:0]);
   end
@@ -471,15 +474,30 @@ module tnb_egr_tx
   assign o_refund_dw = refund_dw_r;
 
   // PAYLOAD OWNERSHIP
-  // Beats of dropped entries are popped only once the TLPs chosen before them hold no FIFO beat.
-  // A dropped write or a marker also waits until every chosen write has started, because it
-  // retires and writes are retired in order. The payload of a write can be in the slice while
-  // its header still waits there.
+  // Beats of markers and of dropped completions are popped only once the TLPs chosen before them
+  // hold no FIFO beat. A dropped write or a marker also waits until every chosen write has
+  // started, because it retires and writes are retired in order. The payload of a write can be in
+  // the slice while its header still waits there.
   assign o_posted_started = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
       !out_posted_header && !skid_posted_header;
   assign o_posted_free = o_posted_started && !(act_valid_r && !act_inline_r && !act_fcpl_r);
   assign o_forwarded_free = !(sel_valid_r && sel_fcpl_r && !sel_inline_r) &&
       !(act_valid_r && !act_inline_r && act_fcpl_r);
+
+  // A chosen write discarded by an event leaves its beats to the trim of the posted FIFO, so it
+  // does not wait for the TLP on the port. It still waits for a write header in the slice,
+  // because writes retire in order.
+  localparam int OWED_W = P_PLD_PTR_W + 1;
+
+  logic [BEATS_W-1:0] act_posted_beats;
+  logic [BEATS_W-1:0] sel_posted_beats;
+
+  assign posted_discard = sel_valid_r && sel_discard_r && (sel_source_r == SOURCE_W'(SRC_POSTED)) &&
+      !out_posted_header && !skid_posted_header;
+  assign act_posted_beats = (act_valid_r && !act_inline_r && !act_fcpl_r) ? act_left_r : '0;
+  assign sel_posted_beats = (sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED)) &&
+                             !sel_discard_r) ? sel_beats_r : '0;
+  assign o_posted_owed = OWED_W'(act_posted_beats) + OWED_W'(sel_posted_beats);
 
   // OUTPUTS
   assign o_pld_pop = payload_step && !act_inline_r && !act_fcpl_r;
@@ -583,6 +601,10 @@ module tnb_egr_tx
 
   a_one_posted_header_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_cut_retire && skid_cut_retire));
+
+  a_posted_discard_keeps_act :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      posted_discard |-> !discard_move && !header_load);
 
   a_discard_after_link_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

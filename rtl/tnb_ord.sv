@@ -10,43 +10,45 @@ module tnb_ord
     parameter int ARRIVAL_W   = tnb_pkg::ARRIVAL_W   // low bits of the package-wide stamps
     // verilator lint_on VARHIDDEN
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_event,
-    input  logic                   i_src_fail,        // side X failed in this event
-    input  logic                   i_dst_fail,        // side Y failed in this event
-    input  logic                   i_p_hdr_valid,
-    input  p_desc_t                i_p_hdr,
-    input  logic                   i_p_drop,          // counted write dropped after S3
-    input  logic                   i_pld_valid,
-    input  logic      [DATA_W-1:0] i_pld_data,
-    input  logic                   i_pld_commit,
-    input  logic                   i_pld_abort,
-    output logic      [       5:0] o_p_hdr_free,
-    output logic      [       7:0] o_pld_free,
-    output logic                   o_p_valid,
-    output p_desc_t                o_p_desc,
-    input  logic                   i_p_pop,
-    output logic                   o_pld_valid,
-    output logic      [DATA_W-1:0] o_pld_data,
-    input  logic                   i_pld_pop,
-    input  logic                   i_p_retire,        // only or second part of a write taken
-    input  logic                   i_np_valid,
-    input  np_desc_t               i_np_desc,
-    output logic                   o_np_valid,
-    output np_desc_t               o_np_desc,
-    input  logic                   i_np_pop,
-    input  logic                   i_np_head_issued,
-    output logic                   o_np_release,
-    output logic                   o_ans_valid,
-    output np_desc_t               o_ans_desc,
-    input  logic                   i_ans_pop,
-    input  logic                   i_cpld_valid,
-    input  cpl_desc_t              i_cpld_desc,
-    output logic                   o_cpld_valid,
-    output cpl_desc_t              o_cpld_desc,
-    input  logic                   i_cpld_pop,
-    output logic                   o_idle
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_event,
+    input  logic                      i_src_fail,        // side X failed in this event
+    input  logic                      i_dst_fail,        // side Y failed in this event
+    input  logic                      i_p_hdr_valid,
+    input  p_desc_t                   i_p_hdr,
+    input  logic                      i_p_drop,          // counted write dropped after S3
+    input  logic                      i_pld_valid,
+    input  logic      [   DATA_W-1:0] i_pld_data,
+    input  logic                      i_pld_commit,
+    input  logic                      i_pld_abort,
+    output logic      [          5:0] o_p_hdr_free,
+    output logic      [          7:0] o_pld_free,
+    output logic                      o_p_valid,
+    output p_desc_t                   o_p_desc,
+    input  logic                      i_p_pop,
+    output logic                      o_pld_valid,
+    output logic      [   DATA_W-1:0] o_pld_data,
+    input  logic                      i_pld_pop,
+    input  logic                      i_pld_trim,        // drop every beat behind those still owed
+    input  logic      [P_PLD_PTR_W:0] i_pld_owed,        // beats owed from the pop pointer
+    input  logic                      i_p_retire,        // only or second part of a write taken
+    input  logic                      i_np_valid,
+    input  np_desc_t                  i_np_desc,
+    output logic                      o_np_valid,
+    output np_desc_t                  o_np_desc,
+    input  logic                      i_np_pop,
+    input  logic                      i_np_head_issued,
+    output logic                      o_np_release,
+    output logic                      o_ans_valid,
+    output np_desc_t                  o_ans_desc,
+    input  logic                      i_ans_pop,
+    input  logic                      i_cpld_valid,
+    input  cpl_desc_t                 i_cpld_desc,
+    output logic                      o_cpld_valid,
+    output cpl_desc_t                 o_cpld_desc,
+    input  logic                      i_cpld_pop,
+    output logic                      o_idle
 );
 
   // SIZES
@@ -172,18 +174,44 @@ module tnb_ord
   logic [PLD_PTR_W-1:0] pld_free_r;
   logic [PLD_PTR_W-1:0] pld_free_nxt;
 
+  // TRIM
+  // In the cycle after an event the egress names the beats it still reads, those of the TLPs it
+  // will finish and of the markers it keeps. Every beat behind them belongs to a dropped write or
+  // to a write that rx is receiving and will drop, so the write and commit pointers go back to
+  // the end of the owed beats one cycle later. The egress pops only owed beats in between.
+  logic                 trim_r;
+  logic [PLD_PTR_W-1:0] trim_end_r;  // pointer past the last owed beat
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_r <= 1'b0;
+    end else begin
+      trim_r <= i_pld_trim;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pld_trim) begin
+      trim_end_r <= pld_pop_ptr_r + i_pld_owed;
+    end
+  end
+
   always_comb begin
     pld_wr_ptr_inc = pld_wr_ptr_r + 1'b1;
 
     pld_wr_ptr_nxt = pld_wr_ptr_r;
-    if (i_pld_abort) begin
+    if (trim_r) begin
+      pld_wr_ptr_nxt = trim_end_r;
+    end else if (i_pld_abort) begin
       pld_wr_ptr_nxt = pld_commit_ptr_r;
     end else if (i_pld_valid) begin
       pld_wr_ptr_nxt = pld_wr_ptr_inc;
     end
 
     pld_commit_ptr_nxt = pld_commit_ptr_r;
-    if (i_pld_valid && i_pld_commit) begin
+    if (trim_r) begin
+      pld_commit_ptr_nxt = trim_end_r;
+    end else if (i_pld_valid && i_pld_commit) begin
       pld_commit_ptr_nxt = pld_wr_ptr_inc;
     end
   end
@@ -194,6 +222,13 @@ module tnb_ord
   // RAM output never has to hold. The RAM output feeds the reader directly while
   // the prefetch FIFO is empty, which makes a committed beat visible two cycles
   // after its commit.
+  //
+  // A trim can find beats past the owed ones already read. The read pointer goes back to the
+  // trim point and those beats stay behind the owed ones as stale beats, which are popped here
+  // once they reach the head. Flushing them at once would leave a gap in the TLP on the port.
+  // No RAM read is issued while stale beats are held, so they stay the youngest.
+  localparam int STALE_W = $clog2(PREFETCH_DEPTH + 1);
+
   logic                        ram_read;
   logic                        ram_valid_r;
   logic [          DATA_W-1:0] ram_rdata;
@@ -205,17 +240,34 @@ module tnb_ord
   logic [          DATA_W-1:0] prefetch_data;
   logic [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic [PREFETCH_COUNT_W-1:0] prefetch_free;
+  logic [         STALE_W-1:0] stale_r;  // read beats behind the owed ones, to be discarded
+  logic [         STALE_W-1:0] stale_nxt;
+  logic                        stale_pop;
+  logic                        head_pop;
+  logic [       PLD_PTR_W-1:0] read_ahead;  // beats read past the pop pointer, with this read
+  logic [       PLD_PTR_W-1:0] owed_ahead;  // owed beats past the pop pointer
 
   always_comb begin
-    ram_read = i_rst_n && (pld_rd_ptr_r != pld_commit_ptr_r)
+    ram_read = i_rst_n && (pld_rd_ptr_r != pld_commit_ptr_r) && (stale_r == '0)
         && (prefetch_count + PREFETCH_COUNT_W'(ram_valid_r) < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
-    pld_rd_ptr_nxt = pld_rd_ptr_r + PLD_PTR_W'(ram_read);
 
-    direct_pop = i_pld_pop && !prefetch_valid;
-    prefetch_pop = i_pld_pop && prefetch_valid;
+    stale_pop = (stale_r != '0) && (pld_rd_ptr_r == pld_pop_ptr_r);
+    head_pop = i_pld_pop || stale_pop;
+    direct_pop = head_pop && !prefetch_valid;
+    prefetch_pop = head_pop && prefetch_valid;
     prefetch_push = ram_valid_r && !direct_pop;
 
     pld_pop_ptr_nxt = pld_pop_ptr_r + PLD_PTR_W'(i_pld_pop);
+
+    // The pop of this cycle takes an owed beat, so the compare leaves it out
+    pld_rd_ptr_nxt = pld_rd_ptr_r + PLD_PTR_W'(ram_read);
+    stale_nxt = stale_r - STALE_W'(stale_pop);
+    read_ahead = pld_rd_ptr_nxt - pld_pop_ptr_r;
+    owed_ahead = trim_end_r - pld_pop_ptr_r;
+    if (trim_r && (read_ahead > owed_ahead)) begin
+      pld_rd_ptr_nxt = trim_end_r;
+      stale_nxt = stale_nxt + STALE_W'(read_ahead - owed_ahead);
+    end
 
     // Beats count as used until they are popped
     pld_free_nxt = PLD_PTR_W'(pld_pop_ptr_nxt + PLD_PTR_W'(P_PLD_DEPTH) - pld_wr_ptr_nxt);
@@ -229,6 +281,7 @@ module tnb_ord
       pld_pop_ptr_r    <= '0;
       pld_free_r       <= PLD_PTR_W'(P_PLD_DEPTH);
       ram_valid_r      <= 1'b0;
+      stale_r          <= '0;
     end else begin
       pld_wr_ptr_r     <= pld_wr_ptr_nxt;
       pld_commit_ptr_r <= pld_commit_ptr_nxt;
@@ -236,6 +289,7 @@ module tnb_ord
       pld_pop_ptr_r    <= pld_pop_ptr_nxt;
       pld_free_r       <= pld_free_nxt;
       ram_valid_r      <= ram_read;
+      stale_r          <= stale_nxt;
     end
   end
 
@@ -453,10 +507,13 @@ module tnb_ord
   );
 
   // OUTPUTS
-  assign o_idle       = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0);
+  logic pld_settled;  // no trim or stale beat left
+
+  assign pld_settled  = !trim_r && (stale_r == '0);
+  assign o_idle       = (hdr_count == '0) && (np_count == '0) && (cpl_count == '0) && pld_settled;
   assign o_p_hdr_free = ROOM_W'(p_hdr_free_r);
   assign o_pld_free   = pld_free_r;
-  assign o_pld_valid  = prefetch_valid || ram_valid_r;
+  assign o_pld_valid  = (prefetch_valid || ram_valid_r) && !stale_pop;
   assign o_pld_data   = prefetch_valid ? prefetch_data : ram_rdata;
 
   // The drop bit is set here on the output, and the Cpl queue is never marked
@@ -497,7 +554,8 @@ module tnb_ord
       unpaired_wr_r <= unpaired_wr_r + PLD_PTR_W'(i_pld_valid && i_pld_commit);
       unpaired_rd_r <= unpaired_rd_r + PLD_PTR_W'(i_p_hdr_valid);
       described_beats_r <= described_beats_r
-          + (i_p_hdr_valid ? PLD_PTR_W'(i_p_hdr.beats) : '0) - PLD_PTR_W'(i_pld_pop);
+          + (i_p_hdr_valid ? PLD_PTR_W'(i_p_hdr.beats) : '0) - PLD_PTR_W'(i_pld_pop)
+          - (trim_r ? PLD_PTR_W'(pld_commit_ptr_r - trim_end_r) : '0);
     end
   end
 
@@ -549,8 +607,36 @@ module tnb_ord
 
   a_prefetched_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    PLD_PTR_W'(pld_rd_ptr_r - pld_pop_ptr_r)
+    PLD_PTR_W'(pld_rd_ptr_r - pld_pop_ptr_r) + PLD_PTR_W'(stale_r)
     == PLD_PTR_W'(prefetch_count) + PLD_PTR_W'(ram_valid_r));
+
+  // Trim
+  a_trim_within_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pld_trim |-> PLD_PTR_W'(i_pld_owed) <= PLD_PTR_W'(pld_commit_ptr_r - pld_pop_ptr_r));
+
+  a_trim_end_within_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trim_r |-> PLD_PTR_W'(trim_end_r - pld_pop_ptr_r) <= PLD_PTR_W'(pld_commit_ptr_r - pld_pop_ptr_r));
+
+  a_trim_pops_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trim_r && i_pld_pop |-> trim_end_r != pld_pop_ptr_r);
+
+  a_trim_nothing_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pld_trim || trim_r |-> !i_pld_commit && !i_p_hdr_valid && unpaired_empty);
+
+  a_stale_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= STALE_W'(PREFETCH_DEPTH));
+
+  a_stale_all_owed_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stale_r != '0 |-> pld_rd_ptr_r == pld_commit_ptr_r);
+
+  a_described_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    described_beats_r <= PLD_PTR_W'(pld_commit_ptr_r - pld_pop_ptr_r));
 
   a_pld_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

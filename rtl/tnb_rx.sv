@@ -283,6 +283,7 @@ module tnb_rx
   logic s3_forward_read;
   logic s3_marker;
   logic s3_counted;
+  logic s3_numbered;
   logic s3_completion;
   loc_op_e s3_op;
   cause_e s3_cause;
@@ -349,6 +350,7 @@ module tnb_rx
       .o_forward_read     (s3_forward_read),
       .o_marker           (s3_marker),
       .o_counted          (s3_counted),
+      .o_numbered         (s3_numbered),
       .o_completion       (s3_completion),
       .o_op               (s3_op),
       .o_cause            (s3_cause),
@@ -397,6 +399,7 @@ module tnb_rx
       .i_forward_read      (s3_forward_read),
       .i_marker            (s3_marker),
       .i_counted           (s3_counted),
+      .i_numbered          (s3_numbered),
       .i_completion        (s3_completion),
       .i_op                (s3_op),
       .i_cause             (s3_cause),

@@ -32,6 +32,7 @@ module tnb_rx_output
     input logic i_forward_read,
     input logic i_marker,
     input logic i_counted,
+    input logic i_numbered,
     input logic i_completion,
     input loc_op_e i_op,
     input cause_e i_cause,
@@ -117,7 +118,8 @@ module tnb_rx_output
   logic s4_error_nxt;
   logic s4_blocked_nxt;
   logic s4_blocked_now;  // blocked, or blocked by the epoch of this cycle
-  logic s4_counted;  // window or peer write, numbered in the P queue
+  logic s4_counted;  // window or peer write for the P queue
+  logic s4_numbered_r;  // counted write with an arrival number
   logic s4_dropped;  // counted write dropped by containment at its end
 
   logic [DELAY-1:0] pipe_valid_r;
@@ -244,6 +246,7 @@ module tnb_rx_output
       s4_np_type_r <= i_np_type;
       s4_forward_r <= i_forward_write;
       s4_marker_r <= i_marker;
+      s4_numbered_r <= i_numbered;
       s4_read_r <= i_forward_read;
       s4_completion_r <= i_completion_type;
       s4_local_r <= !i_forward && !i_completion_type && !i_peer;
@@ -273,7 +276,7 @@ module tnb_rx_output
   assign o_p_hdr.ep = s4_dw0.ep;
   assign o_p_hdr.beats = BEATS_W'(length_beats(s4_dw0.length));
 
-  assign o_p_drop = s4_counted && ((s4_out && !s4_push) || (s4_valid_r && flush));
+  assign o_p_drop = s4_numbered_r && ((s4_out && !s4_push) || (s4_valid_r && flush));
 
   // A blocked read keeps its place and its cost, and the tag tracker answers it
   assign o_np_valid = s4_out && s4_read_r;
@@ -412,7 +415,15 @@ module tnb_rx_output
 
   a_push_or_drop_per_counted_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ARRIVAL_W'(i_stamp - p_outcomes_r) == ARRIVAL_W'(s4_valid_r && s4_counted));
+      ARRIVAL_W'(i_stamp - p_outcomes_r) == ARRIVAL_W'(s4_valid_r && s4_numbered_r));
+
+  a_numbered_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && s4_numbered_r |-> s4_counted);
+
+  a_unnumbered_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && s4_counted && !s4_numbered_r |-> s4_blocked_r);
 
   a_forwarded_read_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -438,7 +449,7 @@ module tnb_rx_output
 
   a_drop_retires_number :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drop |-> o_p_drop && o_cont_hdr_valid && !o_loc_valid && !o_p_hdr_valid);
+      o_drop |-> (o_p_drop == s4_numbered_r) && o_cont_hdr_valid && !o_loc_valid && !o_p_hdr_valid);
 
   a_cont_hdr_for_window_traffic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,7 +54,8 @@ module tnb_rx_route
     output logic o_forward_write,
     output logic o_forward_read,
     output logic o_marker,
-    output logic o_counted,  // write numbered in the P queue
+    output logic o_counted,  // write routed to the P queue
+    output logic o_numbered,  // counted write that takes an arrival number
     output logic o_completion,
     output loc_op_e o_op,
     output cause_e o_cause,
@@ -237,6 +238,7 @@ module tnb_rx_route
   logic s3_forward_read;
   logic s3_marker;
   logic s3_counted;
+  logic s3_numbered;
   logic s3_completion;
   loc_op_e s3_op;
   cause_e s3_cause;
@@ -287,6 +289,7 @@ module tnb_rx_route
   assign s3_forward_read = s3_forward && !s3_posted_write_r;
   assign s3_marker = s3_valid_r && s3_peer_r && !i_flush;
   assign s3_counted = s3_forward_write || s3_marker;
+  assign s3_numbered = s3_counted && !s3_blocked_r && !i_epoch;
   assign s3_completion = s3_valid_r && s3_completion_r && !i_flush;
 
   always_comb begin
@@ -330,10 +333,12 @@ module tnb_rx_route
   end
 
   // ORDERING STAMPS
-  // Every write routed to the P queue here ends in exactly one push or one drop at S4,
-  // in this order, which is how ord numbers them. Reads and completions take the count
-  // of writes that passed S3 before them.
-  assign p_count_nxt = p_count_r + ARRIVAL_W'(s3_counted);
+  // Every write numbered here ends in exactly one push or one drop at S4, in this order,
+  // which is how ord numbers them. Reads and completions take the count of writes that
+  // passed S3 before them. A write already blocked here is dropped at S4 whatever comes,
+  // and nothing waits for it, so it takes no number. While the bridge is contained the
+  // writes dropped at ingress then never hold the numbering behind a write that waits on TX.
+  assign p_count_nxt = p_count_r + ARRIVAL_W'(s3_numbered);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,6 +373,7 @@ module tnb_rx_route
   assign o_forward_read = s3_forward_read;
   assign o_marker = s3_marker;
   assign o_counted = s3_counted;
+  assign o_numbered = s3_numbered;
   assign o_completion = s3_completion;
   assign o_op = s3_op;
   assign o_cause = s3_cause;

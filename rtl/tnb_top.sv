@@ -141,6 +141,8 @@ module tnb_top
   logic ab_pld_out_valid;
   logic [DATA_W-1:0] ab_pld_out_data;
   logic ab_pld_pop;
+  logic ab_pld_trim;
+  logic [P_PLD_PTR_W:0] ab_pld_owed;
   logic ab_p_retire;
   logic ab_np_valid;
   np_desc_t ab_np_desc;
@@ -196,6 +198,8 @@ module tnb_top
   logic ba_pld_out_valid;
   logic [DATA_W-1:0] ba_pld_out_data;
   logic ba_pld_pop;
+  logic ba_pld_trim;
+  logic [P_PLD_PTR_W:0] ba_pld_owed;
   logic ba_p_retire;
   logic ba_np_valid;
   np_desc_t ba_np_desc;
@@ -616,6 +620,8 @@ module tnb_top
       .o_pld_valid     (ab_pld_out_valid),
       .o_pld_data      (ab_pld_out_data),
       .i_pld_pop       (ab_pld_pop),
+      .i_pld_trim      (ab_pld_trim),
+      .i_pld_owed      (ab_pld_owed),
       .i_p_drop        (ab_p_drop),
       .i_p_retire      (ab_p_retire),
       .i_np_valid      (ab_np_in_valid),
@@ -662,6 +668,8 @@ module tnb_top
       .o_pld_valid     (ba_pld_out_valid),
       .o_pld_data      (ba_pld_out_data),
       .i_pld_pop       (ba_pld_pop),
+      .i_pld_trim      (ba_pld_trim),
+      .i_pld_owed      (ba_pld_owed),
       .i_p_drop        (ba_p_drop),
       .i_p_retire      (ba_p_retire),
       .i_np_valid      (ba_np_in_valid),
@@ -930,6 +938,8 @@ module tnb_top
       .i_pld_valid       (ba_pld_out_valid),
       .i_pld_data        (ba_pld_out_data),
       .o_pld_pop         (ba_pld_pop),
+      .o_pld_trim        (ba_pld_trim),
+      .o_pld_owed        (ba_pld_owed),
       .o_p_retire        (ba_p_retire),
       .i_np_valid        (ba_np_valid),
       .i_np_desc         (ba_np_desc),
@@ -1014,6 +1024,8 @@ module tnb_top
       .i_pld_valid       (ab_pld_out_valid),
       .i_pld_data        (ab_pld_out_data),
       .o_pld_pop         (ab_pld_pop),
+      .o_pld_trim        (ab_pld_trim),
+      .o_pld_owed        (ab_pld_owed),
       .o_p_retire        (ab_p_retire),
       .i_np_valid        (ab_np_valid),
       .i_np_desc         (ab_np_desc),

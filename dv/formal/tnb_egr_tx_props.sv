@@ -26,6 +26,7 @@ module tnb_egr_tx_props
     input logic                                 i_pld_valid,
     input logic     [ DATA_W-1:0]               i_pld_data,
     input logic                                 i_pld_pop,
+    input logic     [BEATS_W-1:0]               i_pld_withdrawn,
     input logic                                 i_fcpl_pld_valid,
     input logic     [ DATA_W-1:0]               i_fcpl_pld_data,
     input logic                                 i_fcpl_pld_pop,
@@ -122,7 +123,9 @@ module tnb_egr_tx_props
 
   // FIFO BEATS
   // Beats owed by granted TLPs are numbered per FIFO. The low byte of each popped beat is kept
-  // under its number, so that a payload beat on the port can be matched to its FIFO beat.
+  // under its number, so that a payload beat on the port can be matched to its FIFO beat. A
+  // chosen write discarded by an event leaves its beats to the trim of the posted FIFO, and it
+  // is the last write granted, so they are taken off the count.
   logic [NUM_W-1:0] posted_granted_r;
   logic [NUM_W-1:0] posted_popped_r;
   logic [NUM_W-1:0] forwarded_granted_r;
@@ -139,6 +142,8 @@ module tnb_egr_tx_props
     end else begin
       if (granted && (granted_kind == KIND_POSTED)) begin
         posted_granted_r <= posted_granted_r + NUM_W'(granted_beats);
+      end else begin
+        posted_granted_r <= posted_granted_r - NUM_W'(i_pld_withdrawn);
       end
       if (granted && (granted_kind == KIND_FORWARDED)) begin
         forwarded_granted_r <= forwarded_granted_r + NUM_W'(granted_beats);
@@ -385,6 +390,11 @@ module tnb_egr_tx_props
   // The credit gate charges data a cycle after the grant, so no grant may follow one with payload
   assign no_grant_after_data = !data_granted_r || !i_decide;
 
+  // A write is discarded only while it is the last one granted
+  logic withdrawn_alone;
+
+  assign withdrawn_alone = !granted || (i_pld_withdrawn == '0);
+
   // ENVIRONMENT
   logic grant_legal;
   logic signature_new;
@@ -463,6 +473,7 @@ module tnb_egr_tx_props
       p_queue_room : assert (queue_room);
       p_waits_when_queued : assert (waits_when_queued);
       p_no_grant_after_data : assert (no_grant_after_data);
+      p_withdrawn_alone : assert (withdrawn_alone);
       c_split_payload :
       cover (payload_beat && i_tx_tlast && (kind_r == KIND_FORWARDED) && (next_r != '0));
     end
@@ -498,6 +509,9 @@ module tnb_egr_tx_props
   a_tx_no_grant_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) no_grant_after_data);
 
+  a_tx_withdrawn_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) withdrawn_alone);
+
   a_tx_ledger_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ledger_settled);
 `endif
@@ -524,6 +538,7 @@ bind tnb_egr_tx tnb_egr_tx_props #(
     .i_pld_valid     (i_pld_valid),
     .i_pld_data      (i_pld_data),
     .i_pld_pop       (o_pld_pop),
+    .i_pld_withdrawn (posted_discard ? sel_beats_r : '0),
     .i_fcpl_pld_valid(i_fcpl_pld_valid),
     .i_fcpl_pld_data (i_fcpl_pld_data),
     .i_fcpl_pld_pop  (o_fcpl_pld_pop),

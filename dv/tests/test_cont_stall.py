@@ -349,15 +349,17 @@ PEER_STALL_US = 2
 PROBE_WRITES = 300
 PROBE_OFFSET = 0xC_0000  # one-DW writes sent while contained, apart from the stall's own writes
 PROBE_LIMIT = 4_000
+FILL_WRITES = 40  # 256-byte writes, more than the P queue toward B holds
+FILL_CYCLES = 500  # for RX A to take what the queue holds
 
 
 class PeerBetweenStall(MidWriteStall):
     """TX B takes the header of a write from A and then nothing more. Host A then sends peer writes toward B and
     window writes of the given sizes behind them, so every TLP that waits at B's egress sits behind a peer write
-    that the held write keeps from being applied."""
+    that the held write keeps from being applied. With beats_taken, TX B stops after that many beats instead."""
 
-    def __init__(self, env, peers, sizes, held_bytes=STALLED_BYTES):
-        super().__init__(env, env.b, 1, behind=len(sizes), mixed=False, microseconds=PEER_STALL_US)
+    def __init__(self, env, peers, sizes, held_bytes=STALLED_BYTES, beats_taken=1):
+        super().__init__(env, env.b, beats_taken, behind=len(sizes), mixed=False, microseconds=PEER_STALL_US)
         self.peer_writes = peers  # (BAR0 offset, DWs) of each peer write
         self.sizes = sizes
         self.held_bytes = held_bytes
@@ -390,8 +392,11 @@ class PeerBetweenStall(MidWriteStall):
             host.send(tlp)
         for number, size in enumerate(self.sizes, start=1):
             self.behind.append(host.window_write(0, self.offset(number), bytes(rng.getrandbits(8) for _ in range(size))))
-        await env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers + self.behind), 1_000,
-                           f"the peer writes and the writes behind taken on RX {self.near.name}")
+        await self.behind_taken(peers)
+
+    async def behind_taken(self, peers):
+        await self.env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers + self.behind),
+                                1_000, f"the peer writes and the writes behind taken on RX {self.near.name}")
 
     async def live_host_not_held(self, what):
         """While TX B stays stopped, host A sends one-DW window writes toward B and a BAR0 read behind them. They
@@ -423,9 +428,29 @@ def small_sizes(env):
     return [4 * env.rng.randint(1, 16) for _ in range(4)]
 
 
-async def peer_between_round(env, what, peers, sizes, held_bytes=STALLED_BYTES):
+class FullQueueStall(PeerBetweenStall):
+    """TX B takes the header of a 256-byte write from A and then nothing more, and host A sends more 256-byte writes
+    toward B than the P queue holds, so the queue's headers and payload beats are all taken when the stall event
+    comes and RX A holds the rest."""
+
+    def __init__(self, env):
+        super().__init__(env, [], [STALLED_BYTES] * FILL_WRITES)
+
+    async def behind_taken(self, peers):
+        env = self.env
+        await env.cycles(FILL_CYCLES)
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
+        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+
+
+async def peer_between_round(env, what, peers, sizes, held_bytes=STALLED_BYTES, beats_taken=1):
     """The stall with peer writes between the held write and the writes behind it, up to re-arm."""
-    stall = PeerBetweenStall(env, peers, sizes, held_bytes)
+    await stall_probe_round(env, what, PeerBetweenStall(env, peers, sizes, held_bytes, beats_taken))
+
+
+async def stall_probe_round(env, what, stall):
+    """A stall of B with host A's writes and BAR0 read sent while contained, up to re-arm."""
     await stall.arm_event_vector()
     mark = len(env.b.ctrl.tx_log)
     await stall.begin()
@@ -456,6 +481,34 @@ async def test_stall_with_small_writes_behind_held_write(dut):
     contained are counted, and host A's BAR0 read behind those 300 completes."""
     env = await start(dut, "stall_small_behind_coral", watchdog=200_000)
     await peer_between_round(env, "TX B stopped with small writes behind", [], small_sizes(env))
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_full_posted_queue_toward_stalled_side(dut):
+    """TX B stops after the header of a 256-byte write from A, and host A sends 40 more 256-byte writes toward B, so
+    the P queue toward B is full, headers and payload beats, and RX A holds the rest when the stall event comes.
+    The event drops the queued writes without waiting for the held write, so RX A takes the rest of them, the 300
+    one-DW writes sent while contained and the BAR0 read behind them while TX B stays stopped. The held write
+    completes once the partner resumes and every other write is counted."""
+    env = await start(dut, "stall_full_queue_jade", watchdog=200_000)
+    await stall_probe_round(env, "TX B stopped with the P queue toward B full", FullQueueStall(env))
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_write_chosen_behind_last_beat(dut):
+    """TX B stops with the last beat of a 256-byte write from A on its port, and the first of four writes behind it
+    is chosen, its header waiting in the TX register slice, so it is sent when the partner resumes and has not
+    started before. Host A's 300 one-DW writes sent while contained and its BAR0 read behind them complete while
+    TX B stays stopped, the chosen write completes after the held one, and the other three are counted."""
+    env = await start(dut, "stall_chosen_behind_beryl", watchdog=200_000)
+    what = "TX B stopped on the last beat with a write chosen behind"
+    await peer_between_round(env, what, [], small_sizes(env), beats_taken=STALLED_BEATS - 1)
     await env.quiesce()
     env.check()
 

@@ -36,7 +36,7 @@ Trinidad-NTB is a two-port PCIe non-transparent bridge for a Gen5 x8 link on eac
 - BAR0 register file: identification, error log and counters, segment tables and requester-ID table, with table writes ordered exactly with the lookups of the same RX stream.
 - Malformed, unsupported, poisoned and refused TLPs handled as the error table of the specification gives, with Device Status bits and ERR_COR, ERR_NONFATAL and ERR_FATAL messages.
 - Far credit gating on cumulative counters with infinite flags, and the non-posted grant toward the controller.
-- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the egress had already chosen the read's first completion), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished. Configuration requests taken behind an Initiate Function Level Reset write are held through its reset and completed after it with the Completer ID from before it. An egress stall finishes only the TLP on the stalled port (and the one behind its last beat), drops and counts the rest, and is raised once until TX takes a header again or the link goes down.
+- Containment of link down, hot reset, FLR (indication or Initiate Function Level Reset) and egress stall of either side: the failed side's function is reset and its RX held, unstarted posted writes in both directions are dropped and counted, the live side's reads are answered once (Completer Abort or all-ones data by register, real data only when the egress had already chosen the read's first completion), window traffic while contained is handled at ingress, the event record and `CONT_DROPPED` are kept for both BAR0s, the live side gets an MSI-X on its event vector, and traffic re-arms after an arm write from both hosts once the flush has finished. Configuration requests taken behind an Initiate Function Level Reset write are held through its reset and completed after it with the Completer ID from before it. An egress stall finishes only the TLP on the stalled port (and the one behind its last beat) and drops and counts the rest at once, so the live side's RX keeps taking traffic while the partner holds that TLP. It is raised once until TX takes a header again or the link goes down.
 - Doorbells, scratchpads and MSI-X per side: peer doorbell and scratchpad writes travel the posted queue and are applied behind the writes sent before them, so the interrupt never passes its data. MSI-X table, PBA, vector and function masks.
 - A C header for the BAR0 map (`sw/tnb_regs.h`), checked by `make test` against the offsets of the specification.
 
@@ -115,7 +115,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so the controller keeps its unused grants across it, as the bridge does (Reset).
 - A stranded read's drop release waits until no release of any kind has left the head for three cycles. A host whose reads are answered at about one release per cycle could hold it off and delay the end of the flush and the re-arm. This was found by reading the RTL and has not been seen in a test.
 - A peer write is applied in the bridge and is not a TLP that waits at the egress, so peer writes alone behind a write held in the middle of its TLP raise no egress stall (interface specification, Containment). They stay unretired until that write's last beat has been taken, and once they fill the posted queue RX of the writing side holds `tready` low, so a host that sends only peer writes toward a stalled partner can hang. This was found by reading the RTL and no test sends such a stream.
-- `test_cont_stall.test_stall_with_small_writes_behind_held_write` fails. After the egress stall event of side B, with a 64-DW write from A held on TX B after its header beat, RX A takes about 58 of 300 one-DW window writes that host A sends toward B while contained and then holds `o_a_rx_tready` low until TX B takes beats again, so a BAR0 read behind them waits. The specification drops such writes at ingress (Containment, Events). In probes from the ports RX A was held when three or more beats of the held write were left on TX B (a 192-byte write, or a 256-byte write with one or two beats taken) and not with two or fewer (a 128-byte write, or a 256-byte write with three beats taken).
 - `tnb_cont` orders an arm write, a record clear and a `CONT_DROPPED` write with an event by a fixed lag of five cycles from the RX handshake of the write's last beat to its pulse at `tnb_cont` (`CONT_WRITE_LAG`). The lag is asserted at the top in every simulation (`a_a_cont_write_lag`, `a_b_cont_write_lag`), and a stage added on that path must change the value.
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
 - The reference model misses a far completion that an FLR discards in the receive pipeline, so the later parts of that read fail the Lower Address check at the bridge, which logs them (cause 9) while the model does not expect it. `test_reset_edges` therefore holds the failed side's far completions around each FLR.
