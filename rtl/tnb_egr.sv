@@ -168,7 +168,9 @@ module tnb_egr
   logic                                     posted_empty;
   logic                                     posted_waiting;
   logic                                     read_empty;
+  logic                                     completion_waiting;
   logic                                     forwarded_empty;
+  logic                                     forwarded_waiting;
   logic                                     forwarded_discard;
   logic                                     forwarded_advance;
   logic                                     unused_completion_advance;
@@ -178,8 +180,10 @@ module tnb_egr
   logic                                     unused_completion_empty;
   logic                                     unused_message_discard;
   logic                                     unused_message_empty;
+  logic                                     message_waiting;
   logic                                     unused_msix_discard;
   logic                                     unused_msix_empty;
+  logic                                     msix_waiting;
 
   tnb_egr_post u_post (
       .i_clk            (i_clk),
@@ -262,6 +266,7 @@ module tnb_egr
       .o_pld_discard    (unused_completion_discard),
       .o_advance        (unused_completion_advance),
       .o_empty          (unused_completion_empty),
+      .o_waiting        (completion_waiting),
       .o_stage_valid    (stage_valid[SRC_COMPLETION]),
       .o_stage_hdr      (stage_hdr[SRC_COMPLETION]),
       .o_stage_4dw      (stage_4dw[SRC_COMPLETION]),
@@ -291,6 +296,7 @@ module tnb_egr
       .o_pld_discard    (forwarded_discard),
       .o_advance        (forwarded_advance),
       .o_empty          (forwarded_empty),
+      .o_waiting        (forwarded_waiting),
       .o_stage_valid    (stage_valid[SRC_FORWARDED]),
       .o_stage_hdr      (stage_hdr[SRC_FORWARDED]),
       .o_stage_4dw      (stage_4dw[SRC_FORWARDED]),
@@ -322,6 +328,7 @@ module tnb_egr
       .o_pld_discard    (unused_message_discard),
       .o_advance        (unused_message_advance),
       .o_empty          (unused_message_empty),
+      .o_waiting        (message_waiting),
       .o_stage_valid    (stage_valid[SRC_MESSAGE]),
       .o_stage_hdr      (stage_hdr[SRC_MESSAGE]),
       .o_stage_4dw      (stage_4dw[SRC_MESSAGE]),
@@ -351,6 +358,7 @@ module tnb_egr
       .o_pld_discard    (unused_msix_discard),
       .o_advance        (unused_msix_advance),
       .o_empty          (unused_msix_empty),
+      .o_waiting        (msix_waiting),
       .o_stage_valid    (stage_valid[SRC_MSIX]),
       .o_stage_hdr      (stage_hdr[SRC_MSIX]),
       .o_stage_4dw      (stage_4dw[SRC_MSIX]),
@@ -593,36 +601,12 @@ module tnb_egr
 
   // STALL TIMER AND IDLE
   // A TLP held behind the beats of a dropped entry or a due marker is not offered, but it waits for
-  // TX all the same. The posted source reports its own. The forwarded stage offers nothing while a
-  // recalled or flushed completion still owes FIFO beats, so its entries are counted here from its
-  // pops and advances, and only a recalled head is left out.
-  localparam int STAGE_ENTRIES = 2;
-  localparam int STAGED_W = $clog2(STAGE_ENTRIES + 1);
+  // TX all the same, so each source that can hold one reports its own waiting entries
+  logic waiting;
+  logic queue_waiting;
 
-  logic                waiting;
-  logic                forwarded_waiting;
-  logic [STAGED_W-1:0] forwarded_staged_r;  // entries in the forwarded stage
-  logic [STAGED_W-1:0] forwarded_staged_nxt;
-
-  always_comb begin
-    forwarded_staged_nxt = forwarded_staged_r + STAGED_W'(pop[SRC_FORWARDED]) -
-        STAGED_W'(advance[SRC_FORWARDED]);
-    if (local_flush) begin
-      forwarded_staged_nxt = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      forwarded_staged_r <= '0;
-    end else begin
-      forwarded_staged_r <= forwarded_staged_nxt;
-    end
-  end
-
-  assign forwarded_waiting = (forwarded_staged_r > STAGED_W'(1)) ||
-      ((forwarded_staged_r == STAGED_W'(1)) && !i_fcpl_recall);
-  assign waiting = (stage_valid != '0) || posted_waiting || forwarded_waiting || tx_waiting;
+  assign queue_waiting = completion_waiting || forwarded_waiting || message_waiting || msix_waiting;
+  assign waiting = stage_valid[SRC_READ] || posted_waiting || queue_waiting || tx_waiting;
 
   tnb_egr_stall u_stall (
       .i_clk       (i_clk),
@@ -786,20 +770,11 @@ module tnb_egr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid[SRC_POSTED] |-> posted_waiting);
 
-  a_forwarded_offer_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid[SRC_FORWARDED] |-> forwarded_waiting);
+  a_offer_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid != '0 |-> waiting);
 
-  a_forwarded_staged_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) forwarded_staged_r <= STAGED_W'(STAGE_ENTRIES));
-
-  a_forwarded_staged_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      forwarded_staged_r != '0 |-> !forwarded_empty);
-
-  a_forwarded_empty_none_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      forwarded_empty |-> forwarded_staged_r == '0);
+  a_forwarded_empty_none_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) forwarded_empty |-> !forwarded_waiting);
 `endif
 
 endmodule

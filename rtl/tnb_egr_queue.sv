@@ -21,6 +21,7 @@ module tnb_egr_queue
     output logic                    o_pld_discard,     // pop one FIFO beat of a dropped entry
     output logic                    o_advance,         // head dropped without a grant
     output logic                    o_empty,
+    output logic                    o_waiting,         // a kept entry is staged, offered or not
     output logic                    o_stage_valid,
     output tlp_hdr_t                o_stage_hdr,
     output logic                    o_stage_4dw,
@@ -165,6 +166,14 @@ module tnb_egr_queue
 `endif
   end
 
+  // WAITING
+  // A staged entry waits for TX even while the beats owed by a dropped one keep it from being
+  // offered. A head dropped in this cycle does not wait, the entry behind it does.
+  logic spare_valid;
+
+  assign spare_valid     = !ready;
+  assign o_waiting       = (head_valid && !i_drop_head) || spare_valid;
+
   // OUTPUTS
   assign o_stage_valid   = head_valid && (discard_r == '0) && !i_drop_head;
   assign o_empty         = !head_valid && (discard_r == '0);
@@ -184,6 +193,12 @@ module tnb_egr_queue
 
   a_no_grant_of_dropped_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_drop_head && i_grant));
+
+  a_offered_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stage_valid |-> o_waiting);
+
+  a_spare_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid |-> head_valid);
 
   a_drop_of_staged_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_head |-> head_valid || i_flush);
