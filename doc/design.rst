@@ -481,7 +481,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - npt XY
      - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not been chosen by egr X gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out, and one whose answer the emission already took is recalled, see below), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
    * - egr Y
-     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord) without reading its payload: it pulses ``p_retire`` and ``o_drop``, one write per cycle, once every write granted before it has started and no due marker is left. In the cycle after the event it pulses ``pld_trim`` with ``pld_owed``, the beats that the TLPs it still sends and the markers it keeps will read (the TLP loading into the slice, a chosen write that is kept, a kept second part, and the due markers and a kept marker at the head unless Y failed), so ord XY drops the beats of everything else. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, unless its header enters the TX register slice in the event cycle, while the beats already in the slice are finished. The header enters only when every beat of the TLP ahead of it is in the slice and the skid entry is free, so the chosen TLP follows a TLP whose last beat is on the port and is dropped behind a middle beat. A discarded read piece, local completion, error message or forwarded completion gets a late ``np_started`` (with the tag kept from its grant), ``cpl_started``, ``msg_started`` or ``fcpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it as granted. A chosen write that the event discards leaves at once without reading its beats, as soon as no write header waits in the slice, so neither it nor the writes behind it wait for the TLP on the port. ``o_idle`` stays low from the stall until the slice is empty or ``link_reset`` is seen, so the flush waits for the TLPs in the slice. A marker at the head of the P stage is applied once every write granted before it has started, and is handed to msg Y and retired when its payload beat is read, after the beats of those writes. The due markers and a marker at the head in the event cycle are kept, and if Y failed they retire at once without reading their beats and without reaching msg Y. The stall timer counts ``us_tick`` while a TLP waits with the link up and no header is taken, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. A TLP waits from the cycle it is staged until its header is taken, and that includes a write held behind due markers, a pending second part and a forwarded completion held behind the beats of a dropped one, none of which is offered. The posted source and each queue source (``tnb_egr_queue``) report their own waiting entries on ``o_waiting``. A marker or a dropped write does not wait. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken, and ``o_msg_chosen`` likewise for an error message. ``o_idle``: P, NP and forwarded-completion stages empty, no due marker and no drop in progress.
+     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord) without reading its payload: it pulses ``p_retire`` and ``o_drop``, one write per cycle, once every write granted before it has started and no due marker is left. In the cycle after the event it pulses ``pld_trim`` with ``pld_owed``, the beats that the TLPs it still sends and the markers it keeps will read (the TLP loading into the slice, a chosen write that is kept, a kept second part, and the due markers and a kept marker at the head unless Y failed), so ord XY drops the beats of everything else. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, unless its header enters the TX register slice in the event cycle, while the beats already in the slice are finished. The header enters only when every beat of the TLP ahead of it is in the slice and the skid entry is free, so the chosen TLP follows a TLP whose last beat is on the port and is dropped behind a middle beat. A discarded read piece, local completion, error message or forwarded completion gets a late ``np_started`` (with the tag kept from its grant), ``cpl_started``, ``msg_started`` or ``fcpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it as granted. A chosen write that the event discards leaves at once without reading its beats, as soon as no write header waits in the slice, so neither it nor the writes behind it wait for the TLP on the port. ``o_idle`` stays low from the stall until the slice is empty or ``link_reset`` is seen, so the flush waits for the TLPs in the slice. A marker at the head of the P stage is applied once every write granted before it has started, and is handed to msg Y and retired when its payload beat is read, after the beats of those writes. The due markers and a marker at the head in the event cycle are kept, and if Y failed they retire at once without reading their beats and without reaching msg Y. The stall timer counts ``us_tick`` while a TLP waits with the link up and no header is taken, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. A TLP waits from the cycle it is staged until its header is taken, and that includes a write held behind due markers, a pending second part and a forwarded completion held behind the beats of a dropped one, none of which is offered. The posted source and each queue source (``tnb_egr_queue``) report their own waiting entries on ``o_waiting``. A marker waits too, at the head until the writes granted before it have started and in the due queue until its beat is read. A dropped write does not wait. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken, and ``o_msg_chosen`` likewise for an error message. ``o_idle``: P, NP and forwarded-completion stages empty, no due marker and no drop in progress.
    * - cfg X
      - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. Every request that arrives while the Initiate FLR waits, or in the cycle after its completion started, is covered by that reset. Its completion is queued with a ``keep`` flag and the ID of that time, and it is never offered before the event of that reset, and a covered Initiate FLR write starts no wait of its own. That event (``flr_event_r`` and not ``fail_link``) spares kept entries, so the drop walk stops at each one, which is offered once the function reset ends and then sent with its stored ID. Any other event drops them with the rest. A request that rx X held through the reset (``loc_kept``) is neither applied nor logged, and its completion carries the ID saved at that event. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X. A local completion granted before an event (``cpl_chosen``) is still sent unless the side's link went down, so the drop keeps it in the count of completions in flight that the Initiate FLR wait is measured against. In the same way a message granted before an event (``msg_chosen``) keeps its slot and its kind pending through the drop until its header starts.
    * - msg X

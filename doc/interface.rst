@@ -731,7 +731,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - Initiate Function Level Reset written to 1 on side X, once the completion of that configuration write has started on TX X
      - held until completion or timeout
    * - 5
-     - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress, no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
+     - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress (a peer write toward side X waits there until it is applied), no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
      - held until completion or timeout
 
 An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). A TLP received before the event is still in the receive pipeline if it has not left it before the cycle the event is acted on. A TLP leaves the receive pipeline 3 cycles after RX takes its last beat if it has two or more payload beats, 4 cycles after if it has one and 5 cycles after if it has none, or later if it waits behind a configuration write. A completion leaves it when its header reaches the tag tracker with its first payload beat, 3 cycles after RX takes that beat, or 4 cycles after RX takes the header beat of a completion without data. Whether a TLP has left it decides whether a posted write of the failed side is counted in ``CONT_DROPPED``, whether a window TLP of the live side is handled at ingress (and can be recorded in ``CONT_HDR``) and whether a completion is discarded on a link down or hot reset. "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. A TLP has begun once its header is presented on the port (``tvalid`` high), whether or not ``tready`` has taken it. A TLP that has begun is always finished. Behind it, on each TX, at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because one header can wait in the TX register slice behind the TLP on the port and the egress has already chosen the next (none on a failed side's TX after a link down or hot reset, where the TLP on the port is cut too). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.

@@ -855,6 +855,8 @@ Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds 
      - 40 writes of 256 bytes behind the held write, more than the P queue toward B holds. RX A must still hold some of them 500 cycles after TX B stopped, so the P queue toward B is full when the event comes, and it takes the rest once the event has dropped the queued ones
    * - ``test_stall_with_write_chosen_behind_last_beat``
      - TX B stops with the last beat of the held write on its port, so the first of four small writes behind it is chosen and its header waits in the TX register slice until the partner resumes
+   * - ``test_stall_with_only_peer_writes_behind_held_write``
+     - 48 peer writes behind the held write and no window write, seven of every eight ``PEER_SPADn`` and the eighth ``PEER_DB_SET``. They all wait at B's egress, so the event must come in its window with nothing else queued, and none is counted
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -23,7 +23,7 @@ module tnb_egr_post
     output logic       [          1:0] o_marker_dw_en,
     output logic       [         63:0] o_marker_data,
     output logic                       o_empty,
-    output logic                       o_waiting,         // a write is held here, offered or not
+    output logic                       o_waiting,         // a write or marker is held here
     output logic                       o_advance,         // head left without a grant
     input  logic                       i_grant,
     output logic                       o_stage_valid,
@@ -392,11 +392,13 @@ module tnb_egr_post
 
   // WAITING
   // A write held behind due markers is not offered, yet it waits for TX like an offered one, so it
-  // still runs the stall timer. So does a pending second part, unless the event dropped it.
+  // still runs the stall timer. So does a pending second part, unless the event dropped it. A
+  // marker waits for TX too, at the head until the writes ahead have started and in the due queue
+  // until their last beat has been taken.
   logic part2_kept;
 
   assign part2_kept = part2_wait_r && (!part2_mark_r || part2_live_r);
-  assign o_waiting  = head_write || part2_kept;
+  assign o_waiting  = head_write || part2_kept || head_marker || due_valid;
 
   // OWED BEATS
   // Beats that the kept entries still read from the payload FIFO, counted for the trim in the cycle
@@ -534,6 +536,10 @@ module tnb_egr_post
 
   a_offered_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stage_valid |-> o_waiting);
+
+  a_marker_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_valid && head.marker && !head_drop) || due_valid |-> o_waiting);
 
   a_live_part2_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

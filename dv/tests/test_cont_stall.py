@@ -351,6 +351,7 @@ PROBE_OFFSET = 0xC_0000  # one-DW writes sent while contained, apart from the st
 PROBE_LIMIT = 4_000
 FILL_WRITES = 40  # 256-byte writes, more than the P queue toward B holds
 FILL_CYCLES = 500  # for RX A to take what the queue holds
+PEER_STREAM = 48  # peer writes alone behind the held write, fewer than the writes ord keeps unretired
 
 
 class PeerBetweenStall(MidWriteStall):
@@ -563,6 +564,23 @@ async def test_stall_with_peer_write_between_and_split_writes_behind(dut):
     sizes = [4 * env.rng.randint(33, 64) for _ in range(4)]
     await peer_between_round(env, what, spad_writes(env, [number]), sizes, held_bytes=128)
     await check_peer_registers(env, what, [REG_SPAD + 4 * number])
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_only_peer_writes_behind_held_write(dut):
+    """TX B stops after the header of a 256-byte write from A, and host A then sends only peer writes toward B, 48
+    PEER_SPADn and PEER_DB_SET writes. Each is committed because the write ahead has started, and waits at B's
+    egress for that write's last beat, so the stall event must come in its window with nothing else queued. Host
+    A's 300 one-DW writes sent while contained and its BAR0 read behind them complete, none of the peer writes is
+    counted, and B's scratchpads and doorbells read as its function reset left them."""
+    what = "TX B stopped with only peer writes behind"
+    env = await start(dut, "stall_only_peers_agate", watchdog=200_000)
+    numbers = [env.rng.randrange(SPADS) for _ in range(PEER_STREAM)]
+    peers = [(REG_PEER_DB_SET, [env.rng.getrandbits(32) | 1]) if index % 8 == 7 else
+             (REG_PEER_SPAD + 4 * number, [env.rng.getrandbits(32) | 1]) for index, number in enumerate(numbers)]
+    await peer_between_round(env, what, peers, [])
+    await check_peer_registers(env, what, [REG_SPAD + 4 * number for number in sorted(set(numbers))] + [REG_DB_STATUS])
 
 
 @cocotb.test()
