@@ -21,6 +21,7 @@ rtl/tnb_npt_buf.sv
 rtl/tnb_npt_emit_data.sv
 rtl/tnb_npt_emit_heads.sv
 rtl/tnb_npt_emit_cpl.sv
+rtl/tnb_npt_emit_take.sv
 rtl/tnb_npt_emit.sv
 rtl/tnb_npt.sv
 rtl/tnb_cont.sv

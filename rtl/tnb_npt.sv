@@ -1,6 +1,7 @@
 // Tag tracker of one read direction: proxy tags, completion buffer and answer emission.
 module tnb_npt
   import tnb_pkg::*;
+  import tnb_npt_pkg::*;
 // The sizes take the names of the package values they default to
 // verilator lint_off VARHIDDEN
 #(
@@ -94,39 +95,61 @@ module tnb_npt
   end
 
   // FILL, tags to buffer
-  logic                      fill_valid;
-  logic [    TAG_W-1:0]      fill_tag;
-  logic [          6:0]      fill_dw;
-  logic [          6:0]      fill_dws;
-  logic                      part_written;
-  logic [    TAG_W-1:0]      part_written_tag;
+  logic              fill_valid;
+  logic [ TAG_W-1:0] fill_tag;
+  logic [       6:0] fill_dw;
+  logic [       6:0] fill_dws;
+  logic              part_written;
+  logic [ TAG_W-1:0] part_written_tag;
 
-  // BUFFER READS, emission to buffer
-  logic                      rd_valid;
-  logic [   LINE_W-1:0]      rd_line;
-  logic                      rd_stall;
-  logic [   DATA_W-1:0]      rd_data;
+  // BUFFER READS, payload datapath to buffer
+  logic              rd_valid;
+  logic [LINE_W-1:0] rd_line;
+  logic              rd_stall;
+  logic [DATA_W-1:0] rd_data;
+
+  // PAYLOAD SIDE, emission to its payload datapath
+  localparam int PLD_DEPTH = 8;
+  localparam int PLD_COUNT_W = $clog2(PLD_DEPTH + 1);
+
+  logic                            cmd_valid;
+  seq_cmd_t                        cmd;
+  logic                            cmd_hold;
+  logic                            cmd_pop;
+  logic                            seq_busy;
+  logic                            data_idle;
+  logic     [      TAG_W-1:0]      link_tag;
+  logic     [      TAG_W-1:0]      link_next;
+  logic     [     SLOT_W-1:0]      link_last_line;
+  logic                            tag_done;
+  logic                            head_done;
+  logic     [      TAG_W-1:0]      done_tag;
+  logic     [     RING_W-1:0]      done_slot;
+  logic                            cpl_done;
+  logic                            cpl_done_beats;
+  logic                            pld_pop;
+  logic     [PLD_COUNT_W-1:0]      pld_count;
 
   // RELEASES, emission to tags
-  logic                      release_valid;
-  logic [RELEASE_W-1:0]      release_tag;
-  logic                      release_drop;
-  logic                      release_ans;
-  logic                      answer_started;
-  logic [    TAG_W-1:0]      answer_started_tag;
+  logic                            release_valid;
+  logic     [  RELEASE_W-1:0]      release_tag;
+  logic                            release_drop;
+  logic                            release_ans;
+  logic                            answer_started;
+  logic     [      TAG_W-1:0]      answer_started_tag;
 
   // CONTAINMENT, tags to emission
-  logic                      take;
-  logic [    TAG_W-1:0]      take_tag;
-  logic                      commit;
-  logic [    TAG_W-1:0]      commit_tag;
-  logic [     TAGS-1:0]      read_gen;
-  logic [     TAGS-1:0][1:0] read_kind;
-  logic [     TAGS-1:0]      read_orphan;
-  logic [     TAGS-1:0]      read_stranded;
-  logic                      reads_idle;
-  logic                      emit_idle;
-  logic                      idle_r;
+  logic                            take;
+  logic     [      TAG_W-1:0]      take_tag;
+  logic                            commit;
+  logic     [      TAG_W-1:0]      commit_tag;
+  logic     [       TAGS-1:0]      read_gen;
+  logic     [       TAGS-1:0][1:0] read_kind;
+  logic     [       TAGS-1:0]      read_orphan;
+  logic     [       TAGS-1:0]      read_stranded;
+  logic                            reads_idle;
+  logic                            emit_idle;
+  logic                            idle_r;
 
   tnb_npt_tags #(
       .TAGS      (TAGS),
@@ -208,8 +231,9 @@ module tnb_npt
   );
 
   tnb_npt_emit #(
-      .TAGS (TAGS),
-      .TAG_W(TAG_W)
+      .TAGS     (TAGS),
+      .TAG_W    (TAG_W),
+      .PLD_DEPTH(PLD_DEPTH)
   ) u_emit (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -235,10 +259,24 @@ module tnb_npt
       .o_take_tag          (take_tag),
       .o_commit            (commit),
       .o_commit_tag        (commit_tag),
-      .o_rd_valid          (rd_valid),
-      .o_rd_line           (rd_line),
-      .i_rd_stall          (rd_stall),
-      .i_rd_data           (rd_data),
+      .o_cmd_valid         (cmd_valid),
+      .o_cmd               (cmd),
+      .o_cmd_hold          (cmd_hold),
+      .i_cmd_pop           (cmd_pop),
+      .i_seq_busy          (seq_busy),
+      .i_data_idle         (data_idle),
+      .i_link_tag          (link_tag),
+      .o_link_next         (link_next),
+      .o_link_last_line    (link_last_line),
+      .i_tag_done          (tag_done),
+      .i_head_done         (head_done),
+      .i_done_tag          (done_tag),
+      .i_done_slot         (done_slot),
+      .i_cpl_done          (cpl_done),
+      .i_cpl_done_beats    (cpl_done_beats),
+      .i_pld_valid         (o_fcpl_pld_valid),
+      .o_pld_pop           (pld_pop),
+      .i_pld_count         (pld_count),
       .o_release_valid     (release_valid),
       .o_release_tag       (release_tag),
       .o_release_drop      (release_drop),
@@ -250,14 +288,58 @@ module tnb_npt
       .o_fcpl_beats        (o_fcpl_beats),
       .o_fcpl_last_dw      (o_fcpl_last_dw),
       .i_fcpl_pop          (i_fcpl_pop),
-      .o_fcpl_pld_valid    (o_fcpl_pld_valid),
-      .o_fcpl_pld_data     (o_fcpl_pld_data),
       .i_fcpl_pld_pop      (i_fcpl_pld_pop),
       .i_fcpl_chosen       (i_fcpl_chosen),
       .i_fcpl_started      (i_fcpl_started),
       .o_fcpl_recall       (o_fcpl_recall),
       .i_fcpl_flush        (i_fcpl_flush),
       .o_idle              (emit_idle)
+  );
+
+  tnb_npt_emit_data #(
+      .TAGS     (TAGS),
+      .TAG_W    (TAG_W),
+      .PLD_DEPTH(PLD_DEPTH)
+  ) u_data (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cmd_valid         (cmd_valid),
+      .i_cmd_buffer        (cmd.buffer),
+      .i_cmd_data          (cmd.data),
+      .i_cmd_count         (cmd.count),
+      .i_cmd_flush         (cmd.flush),
+      .i_cmd_start         (cmd.start),
+      .i_cmd_last          (cmd.last),
+      .i_cmd_head_tag      (TAG_W'(cmd.head_tag)),
+      .i_cmd_head_last_line(cmd.head_last_line),
+      .i_cmd_head_next     (TAG_W'(cmd.head_next)),
+      .i_cmd_line          (cmd.line),
+      .i_cmd_shift         (cmd.shift),
+      .i_cmd_answer_only   (cmd.answer_only),
+      .i_cmd_gen           (cmd.gen),
+      .i_cmd_slot          (cmd.slot),
+      .i_read_gen          (read_gen),
+      .i_cmd_hold          (cmd_hold),
+      .o_cmd_pop           (cmd_pop),
+      .o_seq_busy          (seq_busy),
+      .o_idle              (data_idle),
+      .o_link_tag          (link_tag),
+      .i_link_next         (link_next),
+      .i_link_last_line    (link_last_line),
+      .o_rd_valid          (rd_valid),
+      .o_rd_line           (rd_line),
+      .i_rd_stall          (rd_stall),
+      .i_rd_data           (rd_data),
+      .o_tag_done          (tag_done),
+      .o_head_done         (head_done),
+      .o_done_tag          (done_tag),
+      .o_done_slot         (done_slot),
+      .o_cpl_done          (cpl_done),
+      .o_cpl_done_beats    (cpl_done_beats),
+      .o_pld_valid         (o_fcpl_pld_valid),
+      .o_pld_data          (o_fcpl_pld_data),
+      .i_pld_pop           (pld_pop),
+      .o_pld_count         (pld_count)
   );
 
   // IDLE
@@ -299,6 +381,35 @@ module tnb_npt
   a_head_tag_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_valid |-> {1'b0, i_head.head_tag} < TAG_LIMIT);
+
+  // Tags issued and not yet released by the emission
+  logic [TAGS-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      if (release_valid && !release_ans) begin
+        held_r[TAG_W'(release_tag)] <= 1'b0;
+      end
+      if (i_issue_valid) begin
+        held_r[ready_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_answer_of_held_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head_pop |-> held_r[TAG_W'(i_head.head_tag)]);
+
+  a_rd_of_held_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid |-> held_r[rd_line[LINE_W-1:SLOT_W]]);
+
+  // A stranded read's head tag was released once already, and its drop names it again
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_valid && !release_ans && !release_drop |-> held_r[TAG_W'(release_tag)]);
 
   a_idle_owes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
