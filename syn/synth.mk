@@ -13,8 +13,8 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_
 # A unit past PNR_CELL_LIMIT cells after synthesis is laid out only at the reduced size
 # that PNR_PARAMS_<unit> sets through its parameters (pairs of name and value). A unit still
 # past the limit there is laid out by its submodules, which PNR_DESIGNS names in its place.
-PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt_tags tnb_npt_buf tnb_npt_emit tnb_cfg tnb_egr \
-	tnb_cont tnb_msg
+PNR_DESIGNS ?= tnb_rx tnb_xlat tnb_ord tnb_npt_tags tnb_npt_buf tnb_npt_emit tnb_npt_emit_data \
+	tnb_cfg tnb_egr tnb_cont tnb_msg
 PNR_CELL_LIMIT ?= 40000
 PNR_PARAMS_tnb_ord ?= P_HDR_DEPTH 16 NP_DEPTH 16 CPL_DEPTH 32 ARRIVAL_W 6
 # Eight tags are the fewest that tnb_npt takes, and it is still past the limit there. Its pieces
@@ -23,6 +23,7 @@ PNR_PARAMS_tnb_npt ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
 PNR_PARAMS_tnb_npt_tags ?= TAGS 8 TAG_W 3 SHORT_TAGS 2
 PNR_PARAMS_tnb_npt_buf ?= TAGS 8 TAG_W 3
 PNR_PARAMS_tnb_npt_emit ?= TAGS 8 TAG_W 3
+PNR_PARAMS_tnb_npt_emit_data ?= TAGS 8 TAG_W 3
 # The last flow stage of make pnr-unit-<unit> (cts to read the insertion delay only, synth to
 # read the size only)
 PNR_STAGE ?= finish

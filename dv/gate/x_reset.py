@@ -29,6 +29,7 @@ RESET_INPUTS = {
     "tnb_npt_tags": (),
     "tnb_npt_buf": (),
     "tnb_npt_emit": (),
+    "tnb_npt_emit_data": (),
     "tnb_cfg": ("i_func_reset", "i_cont_status[5:4]"),
     "tnb_egr": ("i_func_reset", "i_link_reset"),
     "tnb_cont": (),
