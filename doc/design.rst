@@ -256,15 +256,16 @@ The completion timer of a piece starts when egr Y pulses ``np_started`` with the
 Tag tracker
 ~~~~~~~~~~~
 
-``tnb_npt`` is built from three units:
+``tnb_npt`` is built from four units:
 
 - ``tnb_npt_tags``: tag state flops, request state, the ready-tag pick, the completion check, the timer wheel and quarantine, and the descriptor push. It follows the tag pipeline model (Protocol models, Tag pipeline model and Decisions).
 - ``tnb_npt_buf``: the completion buffer (four banks, each two 256 x 256 macros through ``tnb_ram_1p``) with the rotator that puts each completion DW on its address lane, a write port that is never refused and a read port for the emission.
-- ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 64), the next-piece links, and the emission that turns an eligible descriptor into completion TLPs for egr X, with their payload in a small FIFO.
+- ``tnb_npt_emit``: the tag context RAM (``tnb_ram_1r1w``, 128 x 64), the next-piece links, and the emission that turns an eligible descriptor into completion headers for egr X and one payload command per completion.
+- ``tnb_npt_emit_data``: the payload datapath of the emission, which walks the buffer lines of each command in address order and puts the payload beats into an 8-line FIFO for egr X.
 
-The tag count is a parameter of ``tnb_npt`` and of its units: ``TAGS``, ``TAG_W`` and ``SHORT_TAGS``, which default to the 128, 7 and 32 of ``tnb_pkg``. ``TAGS`` must be ``2**TAG_W``, from 8 to 128, and ``SHORT_TAGS`` at most ``TAGS``. The buffer has 8 ``TAGS`` lines of ``TAG_W + 3`` address bits, and the ports toward the other units keep the widths of the package. Tags at or above ``TAGS`` are never shown ready, so a completion that names one fails the check and is unexpected. The product is built at the default size. ``make pnr`` lays the unit out at 8 tags, the fewest it accepts, in three pieces, because the emission's payload datapath does not shrink with the tags and keeps the unit past the cell limit of the layout. The emission alone is still past that limit (doc/synthesis.rst, Sizes of the units). At a reduced size a read of more pieces than the unit has tags never finishes, because each piece holds its tag until its read is answered.
+The tag count is a parameter of ``tnb_npt`` and of its units: ``TAGS``, ``TAG_W`` and ``SHORT_TAGS``, which default to the 128, 7 and 32 of ``tnb_pkg``. ``TAGS`` must be ``2**TAG_W``, from 8 to 128, and ``SHORT_TAGS`` at most ``TAGS``. The buffer has 8 ``TAGS`` lines of ``TAG_W + 3`` address bits, and the ports toward the other units keep the widths of the package. Tags at or above ``TAGS`` are never shown ready, so a completion that names one fails the check and is unexpected. The product is built at the default size. ``make pnr`` lays the unit out at 8 tags, the fewest it accepts, in four pieces, its units, because the emission's payload datapath does not shrink with the tags and keeps the unit past the cell limit of the layout. The payload datapath is a unit of its own for that reason, and each piece is under the limit (doc/synthesis.rst, Sizes of the units). At a reduced size a read of more pieces than the unit has tags never finishes, because each piece holds its tag until its read is answered.
 
-The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, and the prescaler and the timer wheels in ``tnb_npt_wheel``. Under ``tnb_npt_emit`` sit the completion stage (``tnb_npt_emit_cpl``), the line walk and payload FIFO (``tnb_npt_emit_data``), and the head ring with the started headers and the release port (``tnb_npt_emit_heads``). The types they share are in ``tnb_npt_pkg``.
+The per-read state and the descriptor push sit in ``tnb_npt_reads`` under ``tnb_npt_tags``, and the prescaler and the timer wheels in ``tnb_npt_wheel``. Under ``tnb_npt_emit`` sit the take stage and read split (``tnb_npt_emit_take``), the completion stage (``tnb_npt_emit_cpl``), and the head ring with the started headers and the release port (``tnb_npt_emit_heads``). The types they share are in ``tnb_npt_pkg``.
 
 A bank conflict between a fill write and an emission read stalls the emission read for that cycle. The write has priority because completions are never refused on RX and there is no input FIFO in front of the buffer. This differs from the plan, which stalls the write side, and does not change any property of the tag pipeline model, where the stall only delays one of the two.
 
@@ -339,7 +340,19 @@ Internal interfaces of tnb_npt
    * - tags to emit
      - ``issue`` as received, ``tag`` of the issue
      - the emission writes the context row and the link from the previous piece
-   * - emit to buf
+   * - emit to emit_data
+     - ``cmd_valid``, ``cmd`` (``seq_cmd_t``), ``cmd_hold``, and ``cmd_pop`` and ``seq_busy`` back
+     - the head of the 2-entry command FIFO, one command per completion, held while the requester side fails or the emission discards
+   * - emit_data to emit
+     - ``link_tag`` (7), and ``link_next`` (7) and ``link_last_line`` (3) back
+     - the walk looks up the links of the piece after the current one in the emission's flops
+   * - emit_data to emit
+     - ``tag_done``, ``head_done``, ``done_tag`` (7), ``done_slot`` (4)
+     - a later piece's last line was read, or the head tag is no longer read, for the head ring
+   * - emit_data to emit
+     - ``cpl_done``, ``cpl_done_beats``, ``pld_valid``, ``pld_count`` (4), ``data_idle``, and ``pld_pop`` back
+     - the last beat of a completion is in the payload FIFO (with its beats, or skipped for a recalled answer). ``pld_pop`` is the egress pop or a drop of the discard.
+   * - emit_data to buf
      - ``rd_valid``, ``rd_line`` (10) and ``rd_stall`` back
      - one line read per cycle, data one cycle after an accepted read
    * - emit to tags
@@ -354,7 +367,7 @@ Internal interfaces of tnb_npt
    * - emit to tags
      - ``commit``, ``commit_tag`` (7), registered
      - the first completion of a read was chosen by the egress, so its answer kind is final
-   * - tags to emit
+   * - tags to emit and emit_data
      - ``read_gen`` (one bit per head tag)
      - answer generation, flipped when an event recalls the read's answer
 

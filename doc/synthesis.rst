@@ -226,7 +226,7 @@ Caveats
 Layout
 ------
 
-``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default the eight units (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``) with ``tnb_npt`` replaced by its three pieces (Sizes of the units). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same reference flop rule, skew and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that is still past the limit at that size is laid out by its submodules, which ``PNR_DESIGNS`` names in its place, each synthesized alone with its own ``PNR_PARAMS_<module>``. ``make pnr-unit-<unit> PNR_STAGE=synth`` stops after synthesis and prints the cell count. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
+``make pnr`` lays out every unit named in ``PNR_DESIGNS``, by default the eight units (``tnb_rx``, ``tnb_xlat``, ``tnb_ord``, ``tnb_npt``, ``tnb_cfg``, ``tnb_egr``, ``tnb_cont`` and ``tnb_msg``) with ``tnb_npt`` replaced by its four pieces (Sizes of the units). Each unit is synthesized on its own and taken through the flow's finish stage with the configuration and SDC of ``make synth``, so its ports get the same reference flop rule, skew and 20 % budget. The full design is far past what lays out within the memory here, so layout is by unit. A unit that has more than 40,000 cells after synthesis (``PNR_CELL_LIMIT``) is laid out only at the reduced size that ``PNR_PARAMS_<unit>`` sets through its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. A unit that is still past the limit at that size is laid out by its submodules, which ``PNR_DESIGNS`` names in its place, each synthesized alone with its own ``PNR_PARAMS_<module>``. ``make pnr-unit-<unit> PNR_STAGE=synth`` stops after synthesis and prints the cell count. A unit that fails does not stop the others. The table of figures follows the last unit, and ``make pnr`` fails when a unit has no figures or misses one of the limits below.
 
 - Every net is routed and the detailed router reports no violation.
 - No setup or hold slack is negative at the slow (``WC``) or the fast (``BC``) corner, with the parasitics that OpenRCX extracts in the finish stage and a propagated clock.
@@ -368,7 +368,7 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 4afeb6f
      - 167,804
      - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
-     - only at a reduced size, in three pieces
+     - only at a reduced size, in four pieces
    * - ``tnb_cfg``
      - d1de6ae
      - 30,319
@@ -394,9 +394,9 @@ Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP
 
 - ``PNR_PARAMS_tnb_ord``: ``P_HDR_DEPTH`` 16, ``NP_DEPTH`` 16, ``CPL_DEPTH`` 32 and ``ARRIVAL_W`` 6.
 - ``PNR_PARAMS_tnb_npt``: ``TAGS`` 8, ``TAG_W`` 3 and ``SHORT_TAGS`` 2, the fewest tags that ``tnb_npt`` takes.
-- ``PNR_PARAMS_tnb_npt_tags``, ``PNR_PARAMS_tnb_npt_buf`` and ``PNR_PARAMS_tnb_npt_emit``: the parameters that ``tnb_npt`` passes each piece at eight tags.
+- ``PNR_PARAMS_tnb_npt_tags``, ``PNR_PARAMS_tnb_npt_buf``, ``PNR_PARAMS_tnb_npt_emit`` and ``PNR_PARAMS_tnb_npt_emit_data``: the parameters that ``tnb_npt`` passes each piece at eight tags. The payload depth of 8 lines that it passes the last two is their default.
 
-The figures below, at these sizes, were measured with ``make pnr-unit-<module> PNR_STAGE=synth`` on the RTL of commit d070777. The parameters of a submodule are those it takes from ``tnb_npt`` at eight tags, and a module without parameters has its only size. Flops are the ``DFF`` cells of ``synth_stat.txt``, and the cells include the macros.
+The figures below, at these sizes, were measured with ``make pnr-unit-<module> PNR_STAGE=synth``, for ``tnb_ord`` on the RTL of commit d070777 and for ``tnb_npt`` and its submodules on the current RTL. The parameters of a submodule are those it takes from ``tnb_npt`` at eight tags, and a module without parameters has its only size. Flops are the ``DFF`` cells of ``synth_stat.txt``, and the cells include the macros.
 
 .. list-table::
    :header-rows: 1
@@ -415,10 +415,10 @@ The figures below, at these sizes, were measured with ``make pnr-unit-<module> P
      - whole
    * - ``tnb_npt``
      - ``PNR_PARAMS_tnb_npt``
-     - 65,341
+     - 65,106
      - 9,888
      - 8 ``fakeram7_64x256``
-     - in three pieces
+     - in four pieces
    * - ``tnb_npt_tags``
      - ``TAGS`` 8, ``TAG_W`` 3, ``SHORT_TAGS`` 2
      - 8,799
@@ -444,15 +444,15 @@ The figures below, at these sizes, were measured with ``make pnr-unit-<module> P
      - 8 ``fakeram7_64x256``
      - as a piece
    * - ``tnb_npt_emit``
-     - ``TAGS`` 8, ``TAG_W`` 3
-     - 42,719
-     - 7,366
-     - 0
-     - as a piece, past the limit
-   * - ``tnb_npt_emit_data``
      - ``TAGS`` 8, ``TAG_W`` 3, ``PLD_DEPTH`` 8
-     - 29,262
-     - 5,196
+     - 11,695
+     - 2,187
+     - 0
+     - as a piece
+   * - ``tnb_npt_emit_take``
+     - ``TAGS`` 8, ``TAG_W`` 3
+     - 1,126
+     - 189
      - 0
      - in ``tnb_npt_emit``
    * - ``tnb_npt_emit_cpl``
@@ -467,10 +467,16 @@ The figures below, at these sizes, were measured with ``make pnr-unit-<module> P
      - 279
      - 0
      - in ``tnb_npt_emit``
+   * - ``tnb_npt_emit_data``
+     - ``TAGS`` 8, ``TAG_W`` 3, ``PLD_DEPTH`` 8
+     - 29,262
+     - 5,196
+     - 0
+     - as a piece
 
-``tnb_ord`` fits under the limit at its reduced size and is laid out whole. ``tnb_npt`` does not, even at eight tags, so it is laid out in three pieces, its submodules ``tnb_npt_tags``, ``tnb_npt_buf`` and ``tnb_npt_emit``. Together they have 65,078 cells and 9,907 flops. Only the top level of ``tnb_npt`` belongs to no piece: the registered idle output (one flop behind an AND of four terms) and the three gates that qualify the event with the failed side for the emission. Paths between the pieces cross their ports in layout, so there they are timed against the port delays of the SDC, as paths between units are. Only ``make synth`` times them whole.
+``tnb_ord`` fits under the limit at its reduced size and is laid out whole. ``tnb_npt`` does not, even at eight tags, so it is laid out in four pieces, its submodules ``tnb_npt_tags``, ``tnb_npt_buf``, ``tnb_npt_emit`` and ``tnb_npt_emit_data``. Together they have 63,316 cells and 9,924 flops, and the largest, ``tnb_npt_emit_data``, is 10,738 cells under the limit. Only the top level of ``tnb_npt`` belongs to no piece: the registered idle output (one flop behind an AND of four terms) and the three gates that qualify the event with the failed side for the emission. Paths between the pieces cross their ports in layout, so there they are timed against the port delays of the SDC, as paths between units are. Only ``make synth`` times them whole.
 
-``tnb_npt_emit`` has 42,719 cells at eight tags, 2,719 past the limit, and no legal setting makes it smaller. Eight tags are the fewest that ``tnb_npt`` takes, and the depths of the emission's FIFOs (8 headers, 8 payload lines and 2 commands) are local parameters. Its payload datapath ``tnb_npt_emit_data`` alone has 29,262 cells and does not shrink with the tags. The submodules of the emission cannot take its place as pieces, because its own logic outside them would belong to no piece. That is the take stage, the completion plan, the context rows and links of eight tags, the header FIFO and the discard, about 11,100 cells and 1,780 flops by difference. ``make pnr-unit-tnb_npt_emit`` therefore stops at the cell check, and ``tnb_npt`` cannot be laid out completely as configured.
+The payload datapath ``tnb_npt_emit_data`` does not shrink with the tags, and inside the emission it kept ``tnb_npt_emit`` past the limit at every legal size (42,719 cells at eight tags on commit d070777). It is therefore a sibling of the emission under ``tnb_npt``, and takes its commands and the links of the line walk through ports. The walk's link lookup leaves ``tnb_npt_emit_data`` from a flop, passes the link mux of ``tnb_npt_emit`` and comes back in the same cycle, so in layout ``tnb_npt_emit`` has a path from input to output port there. Yosys proved that the move left the ports of ``tnb_npt`` unchanged, at the default size (all 51,363 equivalence points) and at ``PNR_PARAMS_tnb_npt`` (all 28,459), with ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status -assert`` on the flattened ``read_slang`` netlists of the RTL before and after the move, with the RAM macros kept as black boxes matched by instance name and the moved registers given their new names.
 
 Gate-level checks
 -----------------
