@@ -1467,7 +1467,7 @@ The points left uncovered, in terms of the specification:
 - a far link down or hot reset while a tag whose read was already given the synthesized answer (by a timeout, for example) is still orphaned or in quarantine;
 - after a containment event, a far completion whose Length and beat count disagree, for a piece that had all its data when the event came, of a read that is not given the synthesized answer.
 
-Two ``default`` arms of full ``case`` statements in the tag tracker emission (``tnb_npt_emit.sv`` and ``tnb_npt_emit_data.sv``) are unreachable and are left in the figures.
+Two ``default`` arms of full ``case`` statements in the tag tracker emission (``tnb_npt_emit_take.sv`` and ``tnb_npt_emit_data.sv``) are unreachable and are left in the figures.
 
 Not checked
 -----------

@@ -48,7 +48,7 @@ SCHEDULE_LOW = {"tnb_cont": ("o_event", "o_event_early", "o_fail", "o_fail_link"
 # kind of a release or commit) are data, and so is an output that has an output of its own name
 # with _valid added.
 CONTROL_NAME = re.compile(
-    r"valid|ready|grant|last(?!_dw)|irq|pop|free|release(?!_(?:tag|drop|ans)$)|retire|issued|started(?!_tag)"
+    r"valid|ready|grant|last(?!_dw|_line)|irq|pop|free|release(?!_(?:tag|drop|ans)$)|retire|issued|started(?!_tag)"
     r"|chosen|abandon|recall|commit(?!_tag)|abort|(?<!release_)drop$|stall$|reset|event|fail|contained|tick"
     r"|idle|init_flr|arm$|clear|write_en")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([\w$\\.\[\]]+)\s*;")
