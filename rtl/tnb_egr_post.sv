@@ -395,10 +395,16 @@ module tnb_egr_post
   // still runs the stall timer. So does a pending second part, unless the event dropped it. A
   // marker waits for TX too, at the head until the writes ahead have started and in the due queue
   // until their last beat has been taken.
+  //
+  // part2_live_r belongs to the second part at the head while there is one. A pending second part
+  // behind it is of a write whose first part is still in the stage, so it is live only when the
+  // head holds no second part.
+  logic pending_live;  // first part of the pending second part granted
   logic part2_kept;
 
-  assign part2_kept = part2_wait_r && (!part2_mark_r || part2_live_r);
-  assign o_waiting  = head_write || part2_kept || head_marker || due_valid;
+  assign pending_live = part2_live_r && !(head_valid && head.second_part);
+  assign part2_kept = part2_wait_r && (!part2_mark_r || pending_live);
+  assign o_waiting = head_write || part2_kept || head_marker || due_valid;
 
   // OWED BEATS
   // Beats that the kept entries still read from the payload FIFO, counted for the trim in the cycle
@@ -543,7 +549,7 @@ module tnb_egr_post
 
   a_live_part2_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      part2_wait_r && part2_live_r |-> o_waiting);
+      part2_wait_r && pending_live |-> o_waiting);
 `endif
 
 endmodule

@@ -1,0 +1,108 @@
+import cocotb
+
+from tb.controller import DEFAULT_CREDITS
+from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES
+from test_cont import check_dropped, clear_record, place_offset, reenumerate, segment_base, start, with_context
+
+EVENT_NAMES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: "FLR"}
+SPLIT_PLACE = (0, 2)
+SPLIT_OFFSET = 0x9_0000
+FIRST_DW = 46  # split at MPS 128 into 32 and 14 DW
+SECOND_DW = 38
+AFTER_DW = 8
+STAGE_CYCLES = 40  # from RX taking a write to the write waiting in the posted stage of the egress
+PART_LIMIT = 2_000
+
+
+# SPLIT WRITE DROPPED BEHIND THE KEPT SECOND PART OF ANOTHER
+class SplitBehindSplit:
+    """Side B runs at MPS 128 and its controller gives one posted header credit at a time. Host A sends a 46-DW
+    write, whose first part TX B takes, and a 38-DW write that waits in B's posted stage behind the second part of
+    the first. Side A then fails, TX B gets one more credit and sends that second part, and the second write is
+    dropped. After re-arm host A's first write toward B must carry its own payload."""
+
+    def __init__(self, env, code, round_number):
+        self.env = env
+        self.code = code
+        self.base = SPLIT_OFFSET + 0x4000 * round_number
+        self.what = f"round {round_number + 1}, {EVENT_NAMES[code]} of side A with a split write behind a split write"
+
+    def offset(self, number):
+        return place_offset(SPLIT_PLACE, self.base + 0x1000 * number)
+
+    def translated(self, number):
+        return segment_base(self.env.a, *SPLIT_PLACE) + self.base + 0x1000 * number
+
+    def seen(self, address, since):
+        return [tlp for _, tlp in self.env.b.ctrl.tx_log[since:]
+                if (tlp.fmt, tlp.type) in MEMORY_WRITES and tlp.address == address]
+
+    def credit_first_part(self):
+        """The scoreboard counts the parts of a split write only among those it takes as optional at an event, so
+        the first part that TX B took before the event is credited to its write here."""
+        for candidate in self.env.scoreboard.optional["B"]:
+            if candidate.part == 1 and candidate.address == self.translated(0) + 128:
+                candidate.group.seen = max(candidate.group.seen, 1)
+
+    def payload(self, dwords):
+        return bytes(self.env.rng.getrandbits(8) for _ in range(4 * dwords))
+
+    async def run(self):
+        env = self.env
+        a = env.a
+        b = env.b
+        what = self.what
+        await env.quiesce()
+        b.ctrl.set_credits(ph=1)
+        b.ctrl.hold_credits()
+        mark = len(b.ctrl.tx_log)
+
+        a.host.window_write(0, self.offset(0), self.payload(FIRST_DW))
+        await env.wait_for(lambda: self.seen(self.translated(0), mark), PART_LIMIT,
+                           f"{what}: first part of the 46-DW write on TX B")
+        second = a.host.window_write(0, self.offset(1), self.payload(SECOND_DW))
+        await env.wait_for(lambda: getattr(second, "rx_end", None) is not None, PART_LIMIT,
+                           f"{what}: 38-DW write taken on RX A")
+        await env.cycles(STAGE_CYCLES)
+        assert not self.seen(self.translated(0) + 128, mark), f"{what}: second part left without posted credit"
+
+        env.fail({a: self.code})
+        self.credit_first_part()
+        await env.cycles(STAGE_CYCLES)
+        b.ctrl.set_credits(ph=1)
+        await env.wait_for(lambda: self.seen(self.translated(0) + 128, mark), PART_LIMIT,
+                           f"{what}: second part of the 46-DW write on TX B after the event")
+        b.ctrl.release_credits()
+        b.ctrl.set_credits(ph=DEFAULT_CREDITS["ph"])
+        await env.cycles(STAGE_CYCLES)
+        dropped = self.seen(self.translated(1), mark)
+        assert not dropped, f"{what}: the 38-DW write dropped by the event left on TX B"
+
+        env.recover(a)
+        await reenumerate(env, a)
+        await check_dropped(env, b, what)
+        await clear_record(env)
+        await env.rearm()
+
+        data = self.payload(AFTER_DW)
+        mark = len(b.ctrl.tx_log)
+        a.host.window_write(0, self.offset(2), data)
+        await env.wait_for(lambda: self.seen(self.translated(2), mark), PART_LIMIT,
+                           f"{what}: 8-DW write after re-arm on TX B")
+        tlp = self.seen(self.translated(2), mark)[0]
+        sent = bytes(tlp.get_data())
+        assert sent == data, \
+            f"{what}: write after re-arm carried {sent[:4].hex()}..., its own payload is {data[:4].hex()}..."
+        await env.quiesce()
+        env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_split_write_dropped_behind_kept_second_part(dut):
+    """A 38-DW write toward B waits in B's posted stage behind the second part of a 46-DW write whose first part TX
+    B has taken, at MPS 128 on B. Side A fails by a hot reset, a link down and an FLR in turn. Each time the second
+    part is sent, the 38-DW write is dropped and counted, and the first write after re-arm carries its own data."""
+    env = await start(dut, "split_behind_split_garnet", watchdog=300_000, mps=(256, 128))
+    for round_number, code in enumerate((EVENT_HOT_RESET, EVENT_LINK_DOWN, EVENT_FLR)):
+        await SplitBehindSplit(env, code, round_number).run()
