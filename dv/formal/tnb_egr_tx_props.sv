@@ -124,8 +124,9 @@ module tnb_egr_tx_props
   // FIFO BEATS
   // Beats owed by granted TLPs are numbered per FIFO. The low byte of each popped beat is kept
   // under its number, so that a payload beat on the port can be matched to its FIFO beat. A
-  // chosen write discarded by an event leaves its beats to the trim of the posted FIFO, and it
-  // is the last write granted, so they are taken off the count.
+  // chosen write discarded by an event leaves its beats to the trim of the posted FIFO, so they
+  // are taken off the count in the cycle it is marked discarded, ahead of the trim. It is the
+  // last write granted.
   logic [NUM_W-1:0] posted_granted_r;
   logic [NUM_W-1:0] posted_popped_r;
   logic [NUM_W-1:0] forwarded_granted_r;
@@ -538,7 +539,7 @@ bind tnb_egr_tx tnb_egr_tx_props #(
     .i_pld_valid     (i_pld_valid),
     .i_pld_data      (i_pld_data),
     .i_pld_pop       (o_pld_pop),
-    .i_pld_withdrawn (posted_discard ? sel_beats_r : '0),
+    .i_pld_withdrawn (chosen_dropped && (sel_source_r == SOURCE_W'(SRC_POSTED)) ? sel_beats_r : '0),
     .i_fcpl_pld_valid(i_fcpl_pld_valid),
     .i_fcpl_pld_data (i_fcpl_pld_data),
     .i_fcpl_pld_pop  (o_fcpl_pld_pop),

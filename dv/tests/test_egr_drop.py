@@ -1,10 +1,13 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb.controller import DEFAULT_CREDITS
-from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES
+from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES, REG_STALL_TIMEOUT
 from test_cont import check_dropped, clear_record, place_offset, reenumerate, segment_base, start, with_context
+from test_cont_stall import PeerBetweenStall
 
 EVENT_NAMES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: "FLR"}
+ONE_BEAT = 64
 SPLIT_PLACE = (0, 2)
 SPLIT_OFFSET = 0x9_0000
 FIRST_DW = 46  # split at MPS 128 into 32 and 14 DW
@@ -106,3 +109,68 @@ async def test_split_write_dropped_behind_kept_second_part(dut):
     env = await start(dut, "split_behind_split_garnet", watchdog=300_000, mps=(256, 128))
     for round_number, code in enumerate((EVENT_HOT_RESET, EVENT_LINK_DOWN, EVENT_FLR)):
         await SplitBehindSplit(env, code, round_number).run()
+
+
+# HEADER WAITING ON A STALLED TX
+class HeaderHeldStall(PeerBetweenStall):
+    """TX B takes a one-beat write from A whole and then nothing more, so the header of the next write waits on its
+    port with that write's payload beat behind it, and the write after it is chosen. The held header is sent once
+    the partner resumes, and the chosen write is dropped with the rest."""
+
+    def __init__(self, env, sizes):
+        super().__init__(env, [], sizes, held_bytes=ONE_BEAT)
+
+    @property
+    def expected_beat(self):
+        return "header"
+
+    async def hold_after_first(self):
+        ctrl = self.far.ctrl
+        bus = ctrl.tx_bus
+        edge = RisingEdge(ctrl.clock)
+        for _ in range(4_000):
+            await edge
+            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
+                ctrl.sink.pause = True
+                bus.tready.value = 0
+                return
+        raise AssertionError(f"TX {ctrl.name} took no whole TLP in 4,000 cycles")
+
+    async def begin(self):
+        env = self.env
+        far = self.far
+        host = self.near.host
+        rng = env.rng
+        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
+        far.ctrl.tx_pause(0)
+        await env.quiesce()
+        self.events_mark = self.events_view.mark()
+
+        stopper = cocotb.start_soon(self.hold_after_first())
+        self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(self.held_bytes)))
+        for number, size in enumerate(self.sizes, start=1):
+            data = bytes(rng.getrandbits(8) for _ in range(size))
+            self.behind.append(host.window_write(0, self.offset(number), data))
+        await stopper
+        env.model.cont.pending = True
+        self.header_cycle = far.ctrl.tx_start
+        await self.behind_taken([])
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_header_on_port_and_write_chosen_behind(dut):
+    """TX B takes a one-beat write from A whole and then nothing more, so the next write's header waits on its port
+    and the one-beat write after it is chosen, with two more behind. The stall event discards the chosen write,
+    whose payload beat the trim then drops, and every property bound into the build holds. The write whose header
+    waits completes once the partner resumes, and the other three are counted."""
+    env = await start(dut, "header_held_chosen_opal", watchdog=200_000)
+    what = "TX B held with a write header on its port and a write chosen behind"
+    stall = HeaderHeldStall(env, [ONE_BEAT] * 4)
+    await stall.arm_event_vector()
+    mark = len(env.b.ctrl.tx_log)
+    await stall.begin()
+    await stall.stalled(what)
+    await stall.resume_and_rearm(what, mark, traffic=False)
+    await env.quiesce()
+    env.check()
