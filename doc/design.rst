@@ -152,11 +152,11 @@ Egress
 
 The egress of side Y has six sources: posted writes (with their split and the peer-write markers), read pieces, local completions, forwarded completions, error messages and MSI-X writes. Each has a two-entry stage (``tnb_egr_stage``), a head offered to the arbiter and a spare behind it. The arbiter picks round-robin among staged sources with enough credit and decides the next TLP while the second-to-last beat of the current one is pushed toward the port, so TLPs leave back to back. Credit sums are projected over the TLP already chosen and computed a cycle ahead. The posted source reads the head of ord's header FIFO, builds the 3 DW or 4 DW header with side Y's ID and splits writes longer than 128 bytes when side Y's MPS is 128. A marker is applied to ``tnb_msg`` Y, as described below, and never reaches TX. The TX register slice sits in ``tnb_egr_tx`` and the stall timer in ``tnb_egr_stall``.
 
-TX ready moves only a two-entry register slice at the TX output. Its out entry drives the port, and its skid entry takes a pushed beat while out keeps its own. The egress pushes a beat in every cycle that starts with the skid entry empty, so a port that takes every beat gets one per cycle, and on an idle port the first beat of a TLP appears in the cycle after its header is pushed, with no cycle added. A TLP starts when the port takes its header beat. ``p_retire``, ``np_started``, ``fcpl_started``, ``cpl_started``, ``msg_started``, ``msix_started`` and the stall timer all count that handshake. A link down or hot reset of side Y empties both entries in the cycle it cuts the TLP on the port. While TX holds ``tready`` low, a one-beat TLP on the port can have a second chosen header behind it in the skid entry, so up to three TLPs can be chosen and not yet started: two in the slice and the one chosen to follow. The payload of a write can be in the slice while its header still waits there, so the posted source reads the beat of a marker only once no chosen write waits in the slice or still owes a FIFO beat, and retires a dropped write only once no chosen write waits in the slice. Writes therefore still retire in order.
+TX ready moves only a two-entry register slice at the TX output. Its out entry drives the port, and its skid entry takes a pushed beat while out keeps its own. The egress pushes a beat in every cycle that starts with the skid entry empty, so a port that takes every beat gets one per cycle, and on an idle port the first beat of a TLP appears in the cycle after its header is pushed, with no cycle added. A TLP starts when the port takes its header beat. ``p_retire``, ``np_started``, ``fcpl_started``, ``cpl_started``, ``msg_started``, ``msix_started`` and the stall timer all count that handshake. A link down or hot reset of side Y empties both entries in the cycle it cuts the TLP on the port. While TX holds ``tready`` low, a one-beat TLP on the port can have a second chosen header behind it in the skid entry, so up to three TLPs can be chosen and not yet started: two in the slice and the one chosen to follow. The payload of a write can be in the slice while its header still waits there, so the posted source reads the beat of a marker only once no chosen write waits in the slice or still owes a FIFO beat. While side Y is live, it also retires a dropped write only once no chosen write waits in the slice, so writes retire in order. After side Y fails they need not (Ordering stamps).
 
 A marker is applied in the first cycle in which it is at the head of the posted stage and no posted write chosen before it waits for its header to be taken (``o_posted_started`` of ``tnb_egr_tx``). From then on no event drops it. A write ahead of it may still owe payload beats, for example while TX holds ``tready`` low in the middle of that write, and the marker's DWs are in the payload FIFO behind those beats. We therefore move the applied marker from the stage into a due queue, and its DWs reach side Y's registers and the marker retires when its beat is read, right after the last beat of the writes ahead. Consecutive markers behind a started write pass the head one per cycle in this way. The writes behind them are not offered while the due queue holds a marker, because their payload follows the marker beats. Every due marker is unretired and ord keeps at most 63 writes unretired, so the 64-entry due queue never fills.
 
-At an event the due markers are kept, and so is a marker at the head of the posted stage in the event cycle even if a write chosen before it has not started, because a chosen write counts as started for containment. Every marker behind them is dropped and counted like a write. If side Y failed, the kept markers retire one per cycle without reading their beats and without reaching ``tnb_msg`` Y, because side Y's function reset clears what they wrote.
+At an event the due markers are kept, and so is a marker at the head of the posted stage in the event cycle even if a write chosen before it has not started, because a chosen write counts as started for containment. Every marker behind them is dropped and counted like a write. If side Y failed, the kept markers retire one per cycle without reading their beats, without reaching ``tnb_msg`` Y and without waiting for the writes left on TX Y, because side Y's function reset clears what they wrote.
 
 The credit gate (``tnb_egr_credit``) charges a TLP's header credit and data credits to its class when the arbiter grants it, so the check of the next grant already counts every TLP that is chosen and not yet started. A granted TLP can still be dropped before TX takes its header. A link down or hot reset empties the register slice, and a failure by link or by the side's own stall discards the chosen TLP. ``tnb_egr_tx`` reports each such TLP one cycle later on one of three refund ports (out entry, skid entry and chosen TLP) with its source and the Length of its header, and the gate gives its credits back to the consumed counters of its class. A TLP whose header was taken stays charged even when the rest of it is cut, because the link partner has received it. Whenever the egress holds no granted TLP and the gate holds no refund in flight, the consumed counters therefore hold exactly the credits of the headers that TX has taken. Only the global reset clears them.
 
@@ -244,7 +244,7 @@ Ordering stamps
 
 rx X counts every posted write it routes to the P queue at S3, except one that containment has already blocked, which S4 drops whatever follows and nothing waits for. Each counted write ends in exactly one push (``p_hdr_valid``) or one drop after S3 (``p_drop``, a Length mismatch found after S3 or a block by an event while the write is in S4), and ord XY numbers writes in that order, so its number for a write equals rx X's count when the write passed S3. A read or a completion part takes the count at S3 as its stamp, the number of the first write it must not pass. Numbers are ``ARRIVAL_W`` bits and at most 63 writes are ever unretired.
 
-A write retires when egr Y pulses ``p_retire`` (the header of its only or second part is taken by TX Y) or when it is dropped. ord registers ``p_retire`` before it marks the write retired, because the pulse follows the TX handshake. The retire pointer and the header room therefore see a started write one cycle after its start, and the reads and completions behind it become eligible one cycle later, which ordering always allows. Retirement is in number order today, but ord keeps a retired flag per number so that later drops at ord can retire out of order. An NP or Cpl entry is eligible once every number below its stamp has retired, or at once if its ``bypass`` bit is set. Because numbers wrap, every entry keeps a sticky eligible flag that is set in the first cycle the retire pointer is at or past its stamp, and every entry is checked in every cycle.
+A write retires when egr Y pulses ``p_retire`` (the header of its only or second part is taken by TX Y) or when it is dropped. ord registers ``p_retire`` before it marks the write retired, because the pulse follows the TX handshake. The retire pointer and the header room therefore see a started write one cycle after its start, and the reads and completions behind it become eligible one cycle later, which ordering always allows. While side Y is live, egr Y retires writes in number order. Once Y has failed, the writes the event dropped retire without waiting for the writes left on TX Y, which its partner may hold for good. ord takes every ``p_retire`` as the retire of its oldest pushed write, so the numbers of those TX writes can retire before they start. Nothing in ord XY needs the order then, because the event drops or answers its reads and makes its completions eligible, and until re-arm, which waits for TX Y, the reads that rx X blocks need no eligibility and the completions of Y's orphaned reads are never sent. ord keeps a retired flag per number so that later drops at ord can retire out of order. An NP or Cpl entry is eligible once every number below its stamp has retired, or at once if its ``bypass`` bit is set. Because numbers wrap, every entry keeps a sticky eligible flag that is set in the first cycle the retire pointer is at or past its stamp, and every entry is checked in every cycle.
 
 Tags and pieces
 ~~~~~~~~~~~~~~~
@@ -494,7 +494,7 @@ In the table X is the unit's own side (for rx, cfg, egr and msg) or the source s
    * - npt XY
      - On ``event`` with X failed every read of X is orphaned (data dropped, tags freed on arrival or timeout, at once if Y failed by link), descriptors reaching the emission are popped without an answer, no cost is handed back, and the emission finishes only the TLP it is writing into its FIFO. With only Y failed every read whose first completion has not been chosen by egr X gets ``ANSWER_SYNTH`` (a read not yet whole pushes its descriptor, one already whole is answered with the synthesized response when its descriptor comes out, and one whose answer the emission already took is recalled, see below), its outstanding tags are freed at once if Y failed by link and held otherwise, and the read being issued is ended with ``np_abandon``. ``answer_only`` reads from ord XY are answered with the synthesized response of X's ``ALL_ONES`` from the fields in ``np_desc_t`` and hand back their cost. ``o_idle``: no read owes an answer and the emission is empty.
    * - egr Y
-     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord) without reading its payload: it pulses ``p_retire`` and ``o_drop``, one write per cycle, once every write granted before it has started and no due marker is left. In the cycle after the event it pulses ``pld_trim`` with ``pld_owed``, the beats that the TLPs it still sends and the markers it keeps will read (the TLP loading into the slice, a chosen write that is kept, a kept second part, and the due markers and a kept marker at the head unless Y failed), so ord XY drops the beats of everything else. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, unless its header enters the TX register slice in the event cycle, while the beats already in the slice are finished. The header enters only when every beat of the TLP ahead of it is in the slice and the skid entry is free, so the chosen TLP follows a TLP whose last beat is on the port and is dropped behind a middle beat. A discarded read piece, local completion, error message or forwarded completion gets a late ``np_started`` (with the tag kept from its grant), ``cpl_started``, ``msg_started`` or ``fcpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it as granted. A chosen write that the event discards leaves at once without reading its beats, as soon as no write header waits in the slice, so neither it nor the writes behind it wait for the TLP on the port. ``o_idle`` stays low from the stall until the slice is empty or ``link_reset`` is seen, so the flush waits for the TLPs in the slice. A marker at the head of the P stage is applied once every write granted before it has started, and is handed to msg Y and retired when its payload beat is read, after the beats of those writes. The due markers and a marker at the head in the event cycle are kept, and if Y failed they retire at once without reading their beats and without reaching msg Y. The stall timer counts ``us_tick`` while a TLP waits with the link up and no header is taken, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. A TLP waits from the cycle it is staged until its header is taken, and that includes a write held behind due markers, a pending second part and a forwarded completion held behind the beats of a dropped one, none of which is offered. The posted source and each queue source (``tnb_egr_queue``) report their own waiting entries on ``o_waiting``. A marker waits too, at the head until the writes granted before it have started and in the due queue until its beat is read. A dropped write does not wait. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken, and ``o_msg_chosen`` likewise for an error message. ``o_idle``: P, NP and forwarded-completion stages empty, no due marker and no drop in progress.
+     - The P source marks its staged entries as dropped on ``event`` and discards every dropped write (staged or marked by ord) without reading its payload: it pulses ``p_retire`` and ``o_drop``, one write per cycle, once no due marker is left and, while Y is live, every write granted before it has started. If Y failed, it does not wait for the writes left on TX Y and only skips a cycle in which TX Y drops a write itself, because cont counts one drop per cycle. Retires that then meet in one cycle (a header taken by TX Y, a chosen write it discards, and a drop or a kept marker) reach ord one per cycle through a count (``retire_wait_r``, at most two), because ord takes one retire per cycle. In the cycle after the event it pulses ``pld_trim`` with ``pld_owed``, the beats that the TLPs it still sends and the markers it keeps will read (the TLP loading into the slice, a chosen write that is kept, a kept second part, and the due markers and a kept marker at the head unless Y failed), so ord XY drops the beats of everything else. The second part of a started split write is sent if Y is live and dropped otherwise. The NP source drops its staged read if no piece of it was issued. If Y failed, the local completion, message, MSI-X and forwarded-completion stages are dropped (their payload beats popped; local completions were released to cfg Y when they were taken), TX stops at once on ``link_reset`` (payload of the cut TLP popped) or after the TLP on the port otherwise, and nothing is sent while ``link_reset`` is high. On its own stall (``fail_stall``) the chosen TLP is discarded as after a link failure, unless its header enters the TX register slice in the event cycle, while the beats already in the slice are finished. The header enters only when every beat of the TLP ahead of it is in the slice and the skid entry is free, so the chosen TLP follows a TLP whose last beat is on the port and is dropped behind a middle beat. A discarded read piece, local completion, error message or forwarded completion gets a late ``np_started`` (with the tag kept from its grant), ``cpl_started``, ``msg_started`` or ``fcpl_started`` pulse in the first cycle after the event without a real start, so its tag timer runs and cfg Y stops counting it as granted. A chosen write that the event discards leaves without reading its beats in the cycle after the event, or a cycle later if a cut drops a write header then, so neither it nor the writes behind it wait for the TLPs in the slice. ``o_idle`` stays low from the stall until the slice is empty or ``link_reset`` is seen, so the flush waits for the TLPs in the slice. A marker at the head of the P stage is applied once every write granted before it has started, and is handed to msg Y and retired when its payload beat is read, after the beats of those writes. The due markers and a marker at the head in the event cycle are kept, and if Y failed they retire at once without reading their beats and without reaching msg Y. The stall timer counts ``us_tick`` while a TLP waits with the link up and no header is taken, and pulses ``o_stall`` once past ``STALL_TIMEOUT``. A TLP waits from the cycle it is staged until its header is taken, and that includes a write held behind due markers, a pending second part and a forwarded completion held behind the beats of a dropped one, none of which is offered. The posted source and each queue source (``tnb_egr_queue``) report their own waiting entries on ``o_waiting``. A marker waits too, at the head until the writes granted before it have started and in the due queue until its beat is read. A dropped write does not wait. It then stays quiet until a header is taken or ``link_reset`` is seen, so the function reset that the stall starts does not re-arm it. ``o_cpl_chosen`` pulses when the arbiter grants a local completion and ``o_cpl_started`` when its header is taken, and ``o_msg_chosen`` likewise for an error message. ``o_idle``: P, NP and forwarded-completion stages empty, no due marker, no drop in progress and no retire held.
    * - cfg X
      - Function reset of the configuration space and BAR0 registers. On ``event`` with X failed the local completions and error messages still queued are dropped and their entries returned with ``loc_release``. The Initiate FLR write is held until its completion has started (``cpl_started``), then pulses ``o_init_flr``. Every request that arrives while the Initiate FLR waits, or in the cycle after its completion started, is covered by that reset. Its completion is queued with a ``keep`` flag and the ID of that time, and it is never offered before the event of that reset, and a covered Initiate FLR write starts no wait of its own. That event (``flr_event_r`` and not ``fail_link``) spares kept entries, so the drop walk stops at each one, which is offered once the function reset ends and then sent with its stored ID. Any other event drops them with the rest. A request that rx X held through the reset (``loc_kept``) is neither applied nor logged, and its completion carries the ID saved at that event. Decodes the containment block (status images from cont, ``CONT_CTRL.ARM`` and clears to cont, ``STALL_TIMEOUT`` to egr X) and passes message block, MSI-X table and PBA accesses to msg X. A local completion granted before an event (``cpl_chosen``) is still sent unless the side's link went down, so the drop keeps it in the count of completions in flight that the Initiate FLR wait is measured against. In the same way a message granted before an event (``msg_chosen``) keeps its slot and its kind pending through the drop until its header starts.
    * - msg X

@@ -164,6 +164,7 @@ module tnb_egr
   logic       [P_PLD_PTR_W:0]               posted_owed;
   logic                                     posted_drop_retire;
   logic                                     posted_drop;
+  logic                                     tx_drop;
   logic                                     posted_advance;
   logic                                     posted_empty;
   logic                                     posted_waiting;
@@ -198,6 +199,7 @@ module tnb_egr
       .i_pld_data       (i_pld_data[63:0]),
       .i_pld_free       (posted_free),
       .i_writes_started (posted_started),
+      .i_tx_drop        (tx_drop),
       .o_pld_pop        (posted_pld_pop),
       .o_pld_owed       (posted_owed),
       .o_retire         (posted_drop_retire),
@@ -478,6 +480,8 @@ module tnb_egr
       .o_refund_dw     (refund_dw)
   );
 
+  assign tx_drop = cut_retire || discard_retire;
+
   // ROUND ROBIN
   // A read piece is offered only while the tag tracker shows a ready tag.
   logic [ SOURCES-1:0] offer;
@@ -565,8 +569,7 @@ module tnb_egr
   end
 
   // STARTED HEADERS
-  assign o_p_retire = started_retire || cut_retire || discard_retire || posted_drop_retire;
-  assign o_drop = cut_retire || discard_retire || posted_drop;
+  assign o_drop = tx_drop || posted_drop;
   assign o_np_started = (started && (started_source == SOURCE_W'(SRC_READ))) ||
       (owed_now && (owed_source_r == SOURCE_W'(SRC_READ)));
   assign o_np_started_tag = started ? o_tx_tdata[TAG_LSB+:TAG_W] : chosen_tag_r;
@@ -589,6 +592,30 @@ module tnb_egr
   assign o_msg_pop = pop[SRC_MESSAGE];
   assign o_msix_pop = pop[SRC_MSIX];
   assign o_pld_pop = tx_pld_pop || posted_pld_pop;
+
+  // RETIRES
+  // After this side fails, the posted source retires dropped writes and kept markers without
+  // waiting for the writes left on TX, so a header taken by the port or a chosen write discarded
+  // can retire in the same cycle. ord takes one retire per cycle, and the others wait here for
+  // cycles without one.
+  localparam int RETIRE_W = 2;
+
+  logic [RETIRE_W-1:0] retire_new;
+  logic [RETIRE_W-1:0] retire_wait_r;
+  logic [RETIRE_W-1:0] retire_wait_nxt;
+
+  assign retire_new = RETIRE_W'(started_retire) + RETIRE_W'(tx_drop) +
+      RETIRE_W'(posted_drop_retire);
+  assign o_p_retire = (retire_new != '0) || (retire_wait_r != '0);
+  assign retire_wait_nxt = retire_wait_r + retire_new - RETIRE_W'(o_p_retire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_wait_r <= '0;
+    end else begin
+      retire_wait_r <= retire_wait_nxt;
+    end
+  end
 
   // PAYLOAD TRIM
   // In the cycle after an event every entry it dropped is marked and a chosen TLP it discarded is
@@ -623,7 +650,7 @@ module tnb_egr
   // After a stall the beats left in the TX register slice hold the flush until the port has taken
   // them. That is the TLP on the port and, behind its last beat, the header of the next one.
   assign o_idle = posted_empty && read_empty && forwarded_empty && posted_free && forwarded_free &&
-      !tx_window_busy && !stall_hold_r;
+      !tx_window_busy && !stall_hold_r && (retire_wait_r == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -714,10 +741,19 @@ module tnb_egr
   a_no_grant_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_block |-> grant == '0);
 
-  a_one_retire :
+  a_one_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {started_retire, cut_retire, discard_retire, posted_drop_retire}
+      {cut_retire, discard_retire, posted_drop}
   ));
+
+  // At most two writes are left on TX after this side fails, one in the slice and one chosen
+  logic [RETIRE_W:0] sva_retire_wait;
+
+  assign sva_retire_wait = (RETIRE_W + 1)'(retire_wait_r) + (RETIRE_W + 1)'(retire_new) -
+      (RETIRE_W + 1)'(o_p_retire);
+
+  a_retire_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_retire_wait <= (RETIRE_W + 1)'(2));
 
   a_drop_retires :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> o_p_retire);

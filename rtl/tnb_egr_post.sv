@@ -14,6 +14,7 @@ module tnb_egr_post
     input  logic       [         63:0] i_pld_data,        // lanes 0 and 1 of the payload head
     input  logic                       i_pld_free,        // no granted write still owes FIFO beats
     input  logic                       i_writes_started,  // every granted write has started
+    input  logic                       i_tx_drop,         // TX drops a write this cycle
     output logic                       o_pld_pop,         // beat of a marker
     output logic       [P_PLD_PTR_W:0] o_pld_owed,        // FIFO beats of kept markers and writes
     output logic                       o_retire,          // dropped write or marker retired
@@ -226,6 +227,27 @@ module tnb_egr_post
       .o_need_dw_granted(o_need_dw_granted)
   );
 
+  // RETIRE ORDER
+  // Writes and markers retire in order, so an entry at the head waits until every write granted
+  // before it has started. Once this side has failed, nothing in ord waits on the retires of the
+  // writes toward it, and a write left on TX can be held there for good. The entries behind such a
+  // write then retire without waiting for it, and ord counts each retire against its oldest write.
+  // They still avoid a cycle in which TX drops a write, because one drop is counted per cycle.
+  logic failed_r;  // this side failed while writes granted before the event had not started
+  logic failed_nxt;
+  logic retire_free;  // the head may retire this cycle
+
+  assign failed_nxt  = (i_event && i_fail) || (failed_r && !i_writes_started);
+  assign retire_free = i_writes_started || (failed_r && !i_tx_drop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_r <= 1'b0;
+    end else begin
+      failed_r <= failed_nxt;
+    end
+  end
+
   // MARKERS
   // A marker is applied as soon as it is at the head and every write granted before it has
   // started, even if such a write still owes payload beats. No event drops it after that. Its DWs
@@ -260,7 +282,7 @@ module tnb_egr_post
 
   // A quiet marker does not read its beat, which the trim after the event drops with the others
   assign marker_go = quiet || (i_pld_free && i_pld_valid);
-  assign apply = head_marker && i_writes_started;
+  assign apply = head_marker && retire_free;
   assign apply_now = apply && !due_valid && marker_go;
   assign due_push = apply && !apply_now;
   assign due_pop = due_valid && marker_go;
@@ -292,7 +314,7 @@ module tnb_egr_post
   // payload FIFO. It only waits for the writes and markers ahead of it to retire, one per cycle.
   logic drop_go;
 
-  assign drop_go = head_valid && head_drop && !due_valid && i_writes_started;
+  assign drop_go = head_valid && head_drop && !due_valid && retire_free;
   assign leave   = drop_go || apply;
 
   always_comb begin
@@ -454,7 +476,8 @@ module tnb_egr_post
       drop_go |-> !apply && !due_pop && !i_grant);
 
   a_due_behind_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_valid |-> i_writes_started);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      due_valid |-> i_writes_started || quiet_r);
 
   a_free_after_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pld_free |-> i_writes_started);
@@ -494,11 +517,21 @@ module tnb_egr_post
 
   a_marker_behind_unstarted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid && head.marker && !i_writes_started |-> !leave);
+      head_valid && head.marker && !i_writes_started && !failed_r |-> !leave);
 
   a_marker_applied_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid && head.marker && !head_drop && i_writes_started |-> leave);
+      head_valid && head.marker && !head_drop && retire_free |-> leave);
+
+  // Retire order
+  a_failed_markers_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_r && head_marker |-> quiet_r);
+
+  a_failed_nothing_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_r |-> !i_grant);
+
+  a_drop_not_with_tx_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> !i_tx_drop);
 
   a_marker_kept_at_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -409,6 +409,7 @@ module tnb_egr_tx
   logic skid_posted_header;
   logic out_cut_retire;
   logic skid_cut_retire;
+  logic cut_retire;
 
   assign started = tx_take && out_header_r;
   assign out_posted_header = out_valid_r && out_header_r && (out_source_r == SOURCE_W'(SRC_POSTED));
@@ -421,7 +422,8 @@ module tnb_egr_tx
   assign o_chosen_source = sel_source_r;
   assign o_started_source = out_source_r;
   assign o_started_retire = started && (out_source_r == SOURCE_W'(SRC_POSTED)) && out_retire_r;
-  assign o_cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
+  assign cut_retire = i_link_cut && (out_cut_retire || skid_cut_retire);
+  assign o_cut_retire = cut_retire;
   assign o_discard_retire = posted_discard && sel_retire_r;
 
   // CREDIT REFUNDS
@@ -475,9 +477,9 @@ module tnb_egr_tx
 
   // PAYLOAD OWNERSHIP
   // Beats of markers and of dropped completions are popped only once the TLPs chosen before them
-  // hold no FIFO beat. A dropped write or a marker also waits until every chosen write has
-  // started, because it retires and writes are retired in order. The payload of a write can be in
-  // the slice while its header still waits there.
+  // hold no FIFO beat. While this side is live, a dropped write or a marker also waits until every
+  // chosen write has started, because it retires and writes are retired in order. The payload of
+  // a write can be in the slice while its header still waits there.
   assign o_posted_started = !(sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED))) &&
       !out_posted_header && !skid_posted_header;
   assign o_posted_free = o_posted_started && !(act_valid_r && !act_inline_r && !act_fcpl_r);
@@ -485,15 +487,16 @@ module tnb_egr_tx
       !(act_valid_r && !act_inline_r && act_fcpl_r);
 
   // A chosen write discarded by an event leaves its beats to the trim of the posted FIFO, so it
-  // does not wait for the TLP on the port. It still waits for a write header in the slice,
-  // because writes retire in order.
+  // leaves without waiting for the TLPs in the slice. Only a failed side discards, and the order
+  // of its retires no longer matters then. It waits a cycle while a cut drops a write header,
+  // because one drop is counted per cycle.
   localparam int OWED_W = P_PLD_PTR_W + 1;
 
   logic [BEATS_W-1:0] act_posted_beats;
   logic [BEATS_W-1:0] sel_posted_beats;
 
   assign posted_discard = sel_valid_r && sel_discard_r && (sel_source_r == SOURCE_W'(SRC_POSTED)) &&
-      !out_posted_header && !skid_posted_header;
+      !cut_retire;
   assign act_posted_beats = (act_valid_r && !act_inline_r && !act_fcpl_r) ? act_left_r : '0;
   assign sel_posted_beats = (sel_valid_r && (sel_source_r == SOURCE_W'(SRC_POSTED)) &&
                              !sel_discard_r) ? sel_beats_r : '0;
@@ -601,6 +604,9 @@ module tnb_egr_tx
 
   a_one_posted_header_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_cut_retire && skid_cut_retire));
+
+  a_one_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cut_retire && o_discard_retire));
 
   a_posted_discard_keeps_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,9 +4,10 @@ from cocotb.triggers import RisingEdge
 from tb.controller import DEFAULT_CREDITS
 from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES, REG_STALL_TIMEOUT
 from test_cont import check_dropped, clear_record, place_offset, reenumerate, segment_base, start, with_context
-from test_cont_stall import PeerBetweenStall
+from test_cont_stall import FILL_CYCLES, STALLED_BEATS, PeerBetweenStall, stall_probe_round
 
 EVENT_NAMES = {EVENT_LINK_DOWN: "link down", EVENT_HOT_RESET: "hot reset", EVENT_FLR: "FLR"}
+QUEUE_WRITES = 40  # more writes behind the held one than the P queue toward B holds
 ONE_BEAT = 64
 SPLIT_PLACE = (0, 2)
 SPLIT_OFFSET = 0x9_0000
@@ -172,5 +173,50 @@ async def test_stall_with_header_on_port_and_write_chosen_behind(dut):
     await stall.begin()
     await stall.stalled(what)
     await stall.resume_and_rearm(what, mark, traffic=False)
+    await env.quiesce()
+    env.check()
+
+
+# FULL POSTED QUEUE BEHIND A WRITE KEPT ON A STALLED TX
+class FillsQueue:
+    """The writes behind the held one are more than the P queue toward B holds, so it is full at the stall event."""
+
+    async def behind_taken(self, peers):
+        env = self.env
+        await env.cycles(FILL_CYCLES)
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
+        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+
+
+class FullBehindLastBeat(FillsQueue, PeerBetweenStall):
+    """TX B holds the last beat of a 256-byte write from A, with the next write chosen behind it."""
+
+    def __init__(self, env, sizes):
+        super().__init__(env, [], sizes, beats_taken=STALLED_BEATS - 1)
+
+
+class FullBehindHeader(FillsQueue, HeaderHeldStall):
+    pass
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_full_queue_behind_writes_kept_on_tx(dut):
+    """TX B holds the last beat of a 256-byte write from A with the next write chosen behind it, and 40 writes
+    toward B fill the P queue, first of 1 to 16 DW and then of 16 DW. A third round holds the header of a write on
+    the port instead, with a one-beat write chosen behind it. The stall event drops the queued writes without
+    waiting for the writes left on TX B, so RX A takes the rest, 300 one-DW writes sent while contained and the
+    BAR0 read behind them while TX B stays stopped. The writes left on TX B complete once the partner resumes, and
+    every other write is counted."""
+    env = await start(dut, "full_behind_kept_topaz", watchdog=300_000)
+    rounds = (("a write chosen behind the last beat and writes of 1 to 16 DW",
+               FullBehindLastBeat(env, [4 * env.rng.randint(1, 16) for _ in range(QUEUE_WRITES)])),
+              ("a write chosen behind the last beat and one-beat writes",
+               FullBehindLastBeat(env, [ONE_BEAT] * QUEUE_WRITES)),
+              ("a write header on the port and one-beat writes",
+               FullBehindHeader(env, [ONE_BEAT] * QUEUE_WRITES)))
+    for name, stall in rounds:
+        await stall_probe_round(env, f"TX B held with {name} behind", stall)
     await env.quiesce()
     env.check()

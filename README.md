@@ -114,7 +114,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The reference model decides a far completion in the cycle RX takes its header, from the state of that cycle, so a completion taken after a function reset of its side is judged with the reset Max_Payload_Size. It cannot see the cycle in which the function reset begins, so it takes a completion whose header RX takes in the three cycles after an FLR input rises or an Initiate Function Level Reset completion starts as discarded in the receive pipeline, and a completion dropped before the tag tracker leaves its piece to time out.
 - The controller model never sends a non-posted TLP on a grant received before a function reset of its side (Reset). When the reset begins it withdraws those it had queued and one on the port not yet taken, and tells its host that no completion will come. A count of more than 32 unused grants fails the test, and `test_cont_flr_queue` saw at most 32 with more reads queued across the reset than there are grants. The function reset that an egress stall starts is not seen at the ports, so the controller keeps its unused grants across it, as the bridge does (Reset).
 - A stranded read's drop release waits until no release of any kind has left the head for three cycles. A host whose reads are answered at about one release per cycle could hold it off and delay the end of the flush and the re-arm. This was found by reading the RTL and has not been seen in a test.
-- After an egress stall of side Y, a write header that waits in the TX slice of side Y behind a TLP held on its port keeps the writes that the event dropped from leaving the posted stage, because they leave only once every write granted before them has started. If the posted queue toward Y filled before the event (for example 40 one-beat writes behind a 256-byte write whose last beat TX Y holds, with the next write chosen), RX of the live side holds `tready` low until TX Y takes beats again. This was found by reading the RTL and shown by a probe test outside the project, and no test of it is in `make test`.
 - `tnb_cont` orders an arm write, a record clear and a `CONT_DROPPED` write with an event by a fixed lag of five cycles from the RX handshake of the write's last beat to its pulse at `tnb_cont` (`CONT_WRITE_LAG`). The lag is asserted at the top in every simulation (`a_a_cont_write_lag`, `a_b_cont_write_lag`), and a stage added on that path must change the value.
 - The reference model takes an event in the cycle its input changes, two cycles before the bridge acts on it, so a peer write that reaches the head of its queue in between is kept by the bridge and expected dropped by the model. No test places a peer write there. The scoreboard marks every read of a side in FLR as ended, even one whose answer had begun, and it allows one TLP more after an event than the specification when `tready` is high. `test_cont_after_event.test_pieces_after_requester_event_tx_ready` checks that bound on its own.
 - The reference model misses a far completion that an FLR discards in the receive pipeline, so the later parts of that read fail the Lower Address check at the bridge, which logs them (cause 9) while the model does not expect it. `test_reset_edges` therefore holds the failed side's far completions around each FLR.
