@@ -531,8 +531,10 @@ module tnb_ord
   logic [  BEATS_W-1:0] paired_beats;
   logic                 unpaired_empty;
 
-  // Beats described by pushed headers and not yet popped
+  // Beats described by pushed headers and not yet popped, and committed beats whose header has not
+  // been pushed
   logic [PLD_PTR_W-1:0] described_beats_r;
+  logic [PLD_PTR_W-1:0] unpaired_beats_r;
 
   assign commit_beats = pld_wr_ptr_inc - pld_commit_ptr_r;
   assign unpaired_empty = (unpaired_wr_r == unpaired_rd_r);
@@ -550,12 +552,15 @@ module tnb_ord
       unpaired_wr_r     <= '0;
       unpaired_rd_r     <= '0;
       described_beats_r <= '0;
+      unpaired_beats_r  <= '0;
     end else begin
       unpaired_wr_r <= unpaired_wr_r + PLD_PTR_W'(i_pld_valid && i_pld_commit);
       unpaired_rd_r <= unpaired_rd_r + PLD_PTR_W'(i_p_hdr_valid);
       described_beats_r <= described_beats_r
           + (i_p_hdr_valid ? PLD_PTR_W'(i_p_hdr.beats) : '0) - PLD_PTR_W'(i_pld_pop)
           - (trim_r ? PLD_PTR_W'(pld_commit_ptr_r - trim_end_r) : '0);
+      unpaired_beats_r <= unpaired_beats_r + (i_pld_valid && i_pld_commit ? commit_beats : '0)
+          - (i_p_hdr_valid ? PLD_PTR_W'(i_p_hdr.beats) : '0);
     end
   end
 
@@ -634,9 +639,11 @@ module tnb_ord
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stale_r != '0 |-> pld_rd_ptr_r == pld_commit_ptr_r);
 
+  // A trim takes the same beats off both sides, because no header waits for its beats then
   a_described_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    described_beats_r <= PLD_PTR_W'(pld_commit_ptr_r - pld_pop_ptr_r));
+    PLD_PTR_W'(described_beats_r + unpaired_beats_r)
+    == PLD_PTR_W'(pld_commit_ptr_r - pld_pop_ptr_r));
 
   a_pld_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
