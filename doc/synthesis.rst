@@ -244,7 +244,7 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of ``tnb_cfg``, ``tnb_xlat`` and ``tnb_cont`` is that of this release. The RTL of ``tnb_rx`` and ``tnb_egr`` has changed since the commit named (see the README's Known issues). Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of ``tnb_rx``, ``tnb_cfg``, ``tnb_xlat`` and ``tnb_cont`` is that of this release. The RTL of ``tnb_egr`` has changed since the commit named (see the README's Known issues). Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
@@ -263,15 +263,15 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - routed
      - router violations
    * - ``tnb_rx``
-     - 4e3e792
-     - 18,635
-     - 5,678
-     - 2,707.8
+     - 9929257
+     - 18,749
+     - 5,752
+     - 2,716.7
      - 48.0 %
-     - 181.1
-     - 54.4
-     - 728.7
-     - 14.1
+     - 209.6
+     - 56.1
+     - 737.8
+     - 14.9
      - timed
      - yes
      - 0
@@ -350,8 +350,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - macros
      - laid out
    * - ``tnb_rx``
-     - 4e3e792
-     - 13,349
+     - 9929257
+     - 13,456
      - 0
      - yes
    * - ``tnb_xlat``
