@@ -186,13 +186,13 @@ class Scoreboard:
             self.error(f"TX {name} cycle {cycle}: write that no RX TLP predicts: {tlp.summary()}")
             return
         if queue[0] == tlp:
-            queue.popleft()
+            queue.popleft().group.seen += 1
             self.matched["write"] += 1
             return
         for index in range(1, min(len(queue), SEARCH_DEPTH)):
             if queue[index] == tlp:
                 missing = [queue.popleft() for _ in range(index)]
-                queue.popleft()
+                queue.popleft().group.seen += 1
                 self.error(f"TX {name} cycle {cycle}: write out of order, {index} earlier write(s) not seen yet, "
                            f"first of them {missing[0].summary()}")
                 return
