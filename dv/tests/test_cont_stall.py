@@ -31,6 +31,7 @@ MARKER = 0x5A17_0C3D
 SHORT_TAGS = 32  # far side with Extended Tag Field Enable clear
 TAG_SLACK = 64  # from a tag's release to the header of the piece that waits for it
 INTERRUPT_LIMIT = 4_000
+POLL_LIMIT = 2_000  # from the last CONT_STATUS read sent around the event to its answer
 OLD_GRANT_READS = 8
 
 
@@ -160,6 +161,8 @@ class MidWriteStall:
         earliest = self.header_cycle + self.microseconds * CYCLES_PER_US
         latest = earliest + CYCLES_PER_US
         self.earliest, self.latest = earliest, latest
+        env.log.info("TX %s took its last header in cycle %d, so the stall event falls in cycles %d to %d", name,
+                     self.header_cycle, earliest, latest)
         assert env.cycle < earliest - 200, f"TX {name} stopped in cycle {self.header_cycle}, too late to place the event"
         seen = []
         poller = cocotb.start_soon(poll_contained(env, self.near, latest + 400, seen))
@@ -175,13 +178,19 @@ class MidWriteStall:
         env.model.now = env.cycle
         env.model.cont.pending = False
         env.model.cont.unannounced_reset()
-        await poller
+        await env.wait_for(poller.done, latest + 400 + POLL_LIMIT - env.cycle,
+                           f"answers to host {self.near.name}'s CONT_STATUS reads around the event{self.progress()}")
         early = [answered for _, answered, contained in seen if contained and answered < earliest]
         missed = [issued for issued, _, contained in seen if not contained and issued > latest]
         assert any(contained for _, _, contained in seen), f"no containment while TX {name} was stalled"
         assert not early, f"stall event seen by cycle {early[0]}, before STALL_TIMEOUT ran from cycle {self.header_cycle}"
         assert not missed, f"no stall event yet for a read sent in cycle {missed[0]}, latest {latest}"
         return latest
+
+    def progress(self):
+        """What RX of the live side has taken of this stall's writes, for a failure message."""
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        return f" (RX {self.near.name} took {taken} of the {len(self.behind)} writes behind the stalled one)"
 
     async def status(self):
         return (await bar0(self.near, REG_CONT_STATUS))[0]
@@ -391,9 +400,15 @@ class PeerBetweenStall(MidWriteStall):
         peers = [posted_write_tlp(self.near, offset, values) for offset, values in self.peer_writes]
         for tlp in peers:
             host.send(tlp)
-        for number, size in enumerate(self.sizes, start=1):
-            self.behind.append(host.window_write(0, self.offset(number), bytes(rng.getrandbits(8) for _ in range(size))))
+        await self.send_behind(1)
         await self.behind_taken(peers)
+
+    async def send_behind(self, first):
+        """The window writes behind, from number first on."""
+        rng = self.env.rng
+        for number, size in enumerate(self.sizes[first - 1:], start=first):
+            self.behind.append(self.near.host.window_write(0, self.offset(number),
+                                                           bytes(rng.getrandbits(8) for _ in range(size))))
 
     async def behind_taken(self, peers):
         await self.env.wait_for(lambda: all(getattr(tlp, "rx_end", None) is not None for tlp in peers + self.behind),
@@ -975,4 +990,81 @@ async def test_stall_requests_on_old_grants_after_reset(dut):
     assert statuses == [CplStatus.SC] * OLD_GRANT_READS, f"{what}: reads answered with {statuses}"
     watch.stop()
     assert max(watch.most.values()) <= MAX_UNUSED_GRANTS, f"{what}: unused grants {watch.most}, more than {MAX_UNUSED_GRANTS}"
+    env.check()
+
+
+# A WRITE CHOSEN BEHIND THE HELD LAST BEAT, WITH THE POSTED QUEUE FULL
+CHOSEN_FILL_WRITES = 40
+ONE_BEAT_BYTES = 64
+CHOSEN_FILL_CYCLES = 150  # for RX A to take what the P queue holds, well before a STALL_TIMEOUT of 1 us
+LEAD_CYCLES = 40  # from the RX take of the first write behind to the others, time for it to be chosen
+BEHIND_LIMIT = 4_000  # from the event to RX A taking the rest of the writes behind
+
+
+class ChosenFullQueueStall(PeerBetweenStall):
+    """TX B takes every beat of a 256-byte write from A but the last, and host A sends more writes toward B than
+    the P queue holds, so the first of them is chosen to follow the held beat and RX A holds the rest when the
+    stall event comes. With lead, host A first sends a write of that many bytes alone, and the others once it has
+    been chosen."""
+
+    def __init__(self, env, microseconds, sizes, lead=None):
+        super().__init__(env, [], ([lead] if lead else []) + sizes, beats_taken=STALLED_BEATS - 1)
+        self.microseconds = microseconds
+        self.lead = lead
+
+    async def send_behind(self, first):
+        env = self.env
+        if self.lead:
+            lead = self.near.host.window_write(0, self.offset(first),
+                                               bytes(env.rng.getrandbits(8) for _ in range(self.lead)))
+            self.behind.append(lead)
+            await env.wait_for(lambda: getattr(lead, "rx_end", None) is not None, 1_000,
+                               f"the first write behind taken on RX {self.near.name}")
+            await env.cycles(LEAD_CYCLES)
+            first += 1
+        await super().send_behind(first)
+
+    async def behind_taken(self, peers):
+        env = self.env
+        await env.cycles(CHOSEN_FILL_CYCLES)
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
+        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+
+    def behind_all_taken(self):
+        return all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind)
+
+    async def live_host_not_held(self, what):
+        await self.env.wait_for(self.behind_all_taken, BEHIND_LIMIT,
+                                f"{what}: the writes behind taken on RX A{self.progress()}")
+        await super().live_host_not_held(what)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_write_chosen_behind_last_beat_and_full_queue(dut):
+    """STALL_TIMEOUT is 1 us. TX B takes every beat of a 256-byte write from A but the last, and host A sends 40
+    writes of 1 to 16 DW toward B, the first of them chosen to follow the held beat and more than the P queue
+    holds. From the stall event on RX A takes the rest of them, and host A's 300 one-DW writes sent while
+    contained and its BAR0 read behind them complete while TX B stays stopped. Once the partner resumes, the held
+    write and the chosen one complete and every other write is counted."""
+    what = "TX B stopped on the last beat with a write chosen behind and the P queue full"
+    env = await start(dut, "stall_chosen_full_queue_spinel", watchdog=200_000)
+    sizes = [4 * env.rng.randint(1, 16) for _ in range(CHOSEN_FILL_WRITES)]
+    await stall_probe_round(env, what, ChosenFullQueueStall(env, 1, sizes))
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_write_waiting_behind_last_beat_then_full_queue(dut):
+    """STALL_TIMEOUT is 2 us. TX B holds the last beat of a 256-byte write from A with the 64-byte write behind it
+    chosen, and host A then sends 40 one-beat writes toward B, more than the P queue holds, before the stall event
+    comes. The outcome is that of the test above."""
+    what = "TX B stopped on the last beat with a 64-byte write chosen, then the P queue filled"
+    env = await start(dut, "stall_chosen_then_full_moonstone", watchdog=200_000)
+    sizes = [4 * env.rng.randint(1, 16) for _ in range(CHOSEN_FILL_WRITES)]
+    await stall_probe_round(env, what, ChosenFullQueueStall(env, 2, sizes, lead=ONE_BEAT_BYTES))
+    await env.quiesce()
     env.check()
