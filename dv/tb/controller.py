@@ -186,6 +186,19 @@ class Controller:
                     return
         raise AssertionError(f"TX {self.name} took {taken} beats of {what} in 4,000 cycles")
 
+    async def hold_tx_after_tlp(self, what):
+        """Hold TX tready low once the last beat of the TLP on the port has been taken, so the next header waits
+        on the port."""
+        bus = self.tx_bus
+        edge = RisingEdge(self.clock)
+        for _ in range(4_000):
+            await edge
+            if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
+                self.sink.pause = True
+                bus.tready.value = 0
+                return
+        raise AssertionError(f"TX {self.name} did not finish {what} in 4,000 cycles")
+
     # LINK AND FUNCTION RESETS
     def restore_ports(self):
         for port, signal in self.ports.items():
