@@ -149,7 +149,10 @@ class Env:
         return outcome
 
     # RESET
-    async def reset(self, cycles=8):
+    async def reset(self, cycles=8, held=None):
+        """i_rst_n low for cycles edges. held maps a side to an event code whose input stays asserted through the
+        reset and after it, so that no edge sees it released."""
+        held = held or {}
         self.dut.i_rst_n.value = 0
         self.in_reset = True
         self.scoreboard.cancel_waiters()
@@ -159,9 +162,17 @@ class Env:
             side.ctrl.drive_credits()
             side.mem.clear()
             self.failed[side.name] = set()
+        for side, code in held.items():
+            port, value = EVENT_PORTS[code]
+            side.ctrl.ports[port].setimmediatevalue(value)
+            self.failed[side.name] = {code}
+            if code in (EVENT_LINK_DOWN, EVENT_HOT_RESET):
+                side.ctrl.tx_discard = self.cycle
         self.scoreboard.flush()
         self.scoreboard.resync_memory()
         self.model.reset()
+        for side in held:
+            self.model.cont.set_in_reset(side.name, True)
         await self.cycles(cycles)
         self.dut.i_rst_n.value = 1
         self.in_reset = False

@@ -1,12 +1,11 @@
 from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from tb.controller import MAX_UNUSED_GRANTS
-from tb.env import EVENT_PORTS, LAYOUTS
+from tb.env import LAYOUTS
 from tb.host import RequestAborted
 from tb.model import (
     CFG_COMMAND, CFG_DEVICE_CONTROL, CFG_INTERRUPT, CONT_VALID, DEVCTL_INITIATE_FLR, EVENT_FLR, EVENT_HOT_RESET,
@@ -786,37 +785,6 @@ def halt_traffic(flows, local):
         item.stop = True
 
 
-async def global_reset(env, cycles, held=None):
-    """i_rst_n low for cycles edges. held maps a side to an event code whose input stays asserted through the
-    reset and after it, so that no edge sees it released."""
-    held = held or {}
-    dut = env.dut
-    dut.i_rst_n.value = 0
-    env.in_reset = True
-    env.scoreboard.cancel_waiters()
-    for side in env.sides:
-        side.ctrl.reset_state()
-        side.ctrl.restore_ports()
-        side.ctrl.drive_credits()
-        side.mem.clear()
-        env.failed[side.name] = set()
-    for side, code in held.items():
-        port, value = EVENT_PORTS[code]
-        side.ctrl.ports[port].setimmediatevalue(value)
-        env.failed[side.name] = {code}
-        if code in (EVENT_LINK_DOWN, EVENT_HOT_RESET):
-            side.ctrl.tx_discard = env.cycle
-    env.scoreboard.flush()
-    env.scoreboard.resync_memory()
-    env.model.reset()
-    for side in held:
-        env.model.cont.set_in_reset(side.name, True)
-    await env.cycles(cycles)
-    dut.i_rst_n.value = 1
-    env.in_reset = False
-    await RisingEdge(dut.i_clk)
-
-
 async def first_after_global(env, posted_side, posted, granted_side, granted, cycles):
     """Global reset of cycles edges in mid-traffic. In the cycle of the release posted is presented on one RX,
     and granted on the other in the cycle after its first grant."""
@@ -872,7 +840,7 @@ async def global_reset_while_held(env, rules, failed, code, what):
     env.fail({failed: code})
     await env.cycles(env.rng.randint(30, 120))
     halt_traffic(flows, local)
-    await global_reset(env, env.rng.randint(1, 6), held={failed: code})
+    await env.reset(cycles=env.rng.randint(1, 6), held={failed: code})
     await stop_traffic(flows, local)
 
     # the live side comes up alone
@@ -1013,7 +981,7 @@ async def restart_after_failed_round(env, rules):
         side.mem.resume()
         side.ctrl.rx_bus.tvalid.value = 0
         side.ctrl.source.assert_reset(False)
-    await global_reset(env, 4)
+    await env.reset(cycles=4)
     await env.enumerate(ext_tag=(True, True))
     for side in env.sides:
         await program_segments(env, side)
