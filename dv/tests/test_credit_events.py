@@ -15,12 +15,12 @@ from test_cont import (
     BOUND, PAGE, answer_kind, check_dropped, clear_record, place_offset, reenumerate, start, wait_answers,
     with_context,
 )
+from test_credit_return import ENUMERATION_LIMIT, free_credits, reenumerate_and_rearm
 
 CYCLES_PER_US = 575
 STALL_US = 2
 HOLD_CYCLES = 24  # tready stays low this long after an event acted on
 ARRIVAL_LIMIT = 6_000
-ENUMERATION_LIMIT = 20_000
 PLACES = ((1, 1), (0, 2))  # window 1 segment 1 above 4 GB, window 0 segment 2 below it
 ROUND_PAGES = 32  # pages of one round, the first half for the traffic at the event and the rest for the check
 ROUND_SLOTS = 8  # rounds before the pages are used again, within a 1 MB segment of window 0
@@ -114,12 +114,6 @@ class CreditWatch:
             assert self.consumed[side.name] == side.ctrl.consumed, \
                 (f"{what}: credits of the headers taken on TX {side.name} counted as {self.consumed[side.name]} "
                  f"by the watch and {side.ctrl.consumed} by the controller model")
-
-
-def free_credits(side):
-    ctrl = side.ctrl
-    return ", ".join(f"{kind} {(ctrl.limit[kind] - ctrl.consumed[kind]) % (1 << CREDIT_WIDTH[kind])}"
-                     for kind in CREDIT_CLASSES if not ctrl.infinite[kind])
 
 
 # TX HOLDS
@@ -374,18 +368,8 @@ class Round:
 
     # RECOVERY AND FLOW
     async def recover(self, code, what):
-        env = self.env
-        narrow = self.narrow
-        narrow.ctrl.release_credits()
-        task = cocotb.start_soon(reenumerate(env, narrow))
-        try:
-            await env.wait_for(task.done, ENUMERATION_LIMIT,
-                               f"{what}: answers to the configuration requests that enumerate side {narrow.name} again")
-        except AssertionError as error:
-            raise AssertionError(f"{error}, with {free_credits(narrow)} credits free on TX {narrow.name}") from None
-        await check_dropped(env, self.live, what)
-        await clear_record(env)
-        await env.rearm()
+        self.narrow.ctrl.release_credits()
+        await reenumerate_and_rearm(self.env, self.narrow, what)
 
     async def flows(self, what):
         """Writes and reads both ways after re-arm, each one delivered or answered with data."""
@@ -661,11 +645,7 @@ async def other_side_round(env, watch, starved, code, number):
     mode = "ones" if starved.state.all_ones else "CA"
     assert kinds == {mode}, f"{what}: host {starved.name}'s reads answered {kinds}, expected {mode} for each"
     assert not any(handle.completions for handle in far_reads), f"{what}: a read of the failed side answered"
-    task = cocotb.start_soon(reenumerate(env, failed))
-    await env.wait_for(task.done, ENUMERATION_LIMIT, f"{what}: enumeration of side {failed.name} again")
-    await check_dropped(env, starved, what)
-    await clear_record(env)
-    await env.rearm()
+    await reenumerate_and_rearm(env, failed, what)
     handles = window_reads(env, env.a, 4, base + 20 * PAGE) + window_reads(env, env.b, 4, base + 24 * PAGE)
     window_writes(env, env.a, 2, base + 28 * PAGE)
     window_writes(env, env.b, 2, base + 30 * PAGE)

@@ -84,9 +84,9 @@ def free_credits(side):
                      for kind in CREDIT_CLASSES if not ctrl.infinite[kind])
 
 
-async def recover(env, failed, what):
-    await env.cycles(200)
-    env.recover(failed)
+async def reenumerate_and_rearm(env, failed, what):
+    """Side failed is enumerated again within ENUMERATION_LIMIT, CONT_DROPPED is checked from its peer, the
+    record is cleared and both hosts arm."""
     task = cocotb.start_soon(reenumerate(env, failed))
     try:
         await env.wait_for(task.done, ENUMERATION_LIMIT,
@@ -96,6 +96,12 @@ async def recover(env, failed, what):
     await check_dropped(env, failed.peer, what)
     await clear_record(env)
     await env.rearm()
+
+
+async def recover(env, failed, what):
+    await env.cycles(200)
+    env.recover(failed)
+    await reenumerate_and_rearm(env, failed, what)
 
 
 # TRAFFIC
