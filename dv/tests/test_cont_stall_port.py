@@ -1,0 +1,82 @@
+import cocotb
+
+from tb.model import REG_STALL_TIMEOUT
+from test_cont import place_offset, segment_base, start, with_context
+from test_cont_stall import ONE_BEAT_BYTES, PLACE, STALLED_BYTES, PeerBetweenStall, small_sizes, stall_probe_round
+
+LEAD_OFFSET = 0xB_0000  # apart from the numbered writes of the stall
+
+
+# A WRITE HEADER WAITING ON THE STALLED PORT
+# These tests have a module of their own because a property that fails ends the simulation before the results
+# file is written, which leaves every test of the module without a result
+class HeaderOnPortStall(PeerBetweenStall):
+    """TX B takes a 64-byte write from A whole and then holds tready low, so the header of the next write is
+    presented and not taken, and the first of the writes behind it is chosen to follow. That header has begun, so
+    its write is sent whole once the partner resumes. The beat on the port is not the last of its TLP, so the
+    chosen write is dropped with the rest."""
+
+    def __init__(self, env, sizes, held_bytes):
+        super().__init__(env, [], sizes, held_bytes=held_bytes, beats_taken=0)
+
+    @property
+    def expected_beat(self):
+        return "header"
+
+    @property
+    def sent(self):
+        return [0]
+
+    async def begin(self):
+        env = self.env
+        far = self.far
+        host = self.near.host
+        rng = env.rng
+        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
+        far.ctrl.tx_pause(0)
+        await env.quiesce()
+        self.events_mark = self.events_view.mark()
+
+        mark = len(far.ctrl.tx_log)
+        stopper = cocotb.start_soon(far.ctrl.hold_tx_after_tlp("the 64-byte write"))
+        host.window_write(0, place_offset(PLACE, LEAD_OFFSET), bytes(rng.getrandbits(8) for _ in range(ONE_BEAT_BYTES)))
+        self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(self.held_bytes)))
+        await self.send_behind(1)
+        await stopper
+        env.model.cont.pending = True
+        self.header_cycle = far.ctrl.tx_start
+        done = [tlp.address for _, tlp in far.ctrl.tx_log[mark:]]
+        assert done == [segment_base(self.near, *PLACE) + LEAD_OFFSET], \
+            f"TX {far.name} completed TLPs at {[hex(address) for address in done]} before it stopped, expected the " \
+            f"64-byte write alone"
+        await env.wait_for(lambda: far.ctrl.tx_bus.tvalid.value.binstr == "1", 200,
+                           f"the header of the held write presented on TX {far.name}")
+        await self.behind_taken([])
+
+
+async def header_on_port_round(env, what, stall):
+    await stall_probe_round(env, what, stall)
+    await env.quiesce()
+    env.check()
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_write_header_on_port_and_write_chosen_behind(dut):
+    """TX B takes a 64-byte write from A and then holds tready low, with the header of a 256-byte write presented
+    and not taken and the first of four one-beat writes behind it chosen to follow. The stall event comes within
+    STALL_TIMEOUT of 2 us plus 1 us of the last header taken and no property fails. Host A's 300 one-DW writes sent
+    while contained and its BAR0 read behind them complete while TX B stays stopped. Once the partner resumes, the
+    256-byte write is sent whole, and the four writes behind it and the 300 are counted."""
+    env = await start(dut, "stall_header_on_port_sunstone", watchdog=200_000)
+    stall = HeaderOnPortStall(env, small_sizes(env), STALLED_BYTES)
+    await header_on_port_round(env, "TX B stopped with a 256-byte write header on its port", stall)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_one_beat_write_header_on_port_and_write_chosen_behind(dut):
+    """As the first test with a 64-byte write, a header and one payload beat, whose header waits on the port."""
+    env = await start(dut, "stall_short_header_on_port_labradorite", watchdog=200_000)
+    stall = HeaderOnPortStall(env, small_sizes(env), ONE_BEAT_BYTES)
+    await header_on_port_round(env, "TX B stopped with a 64-byte write header on its port", stall)
