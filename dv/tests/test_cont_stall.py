@@ -1001,7 +1001,27 @@ LEAD_CYCLES = 40  # from the RX take of the first write behind to the others, ti
 BEHIND_LIMIT = 4_000  # from the event to RX A taking the rest of the writes behind
 
 
-class ChosenFullQueueStall(PeerBetweenStall):
+class FullQueueBehind:
+    """For a stall of PeerBetweenStall's kind whose writes behind are more than the P queue toward B holds: RX A
+    must still hold some of them before the stall event, and take the rest once it has come."""
+
+    async def behind_taken(self, peers):
+        env = self.env
+        await env.cycles(CHOSEN_FILL_CYCLES)
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
+        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+
+    def behind_all_taken(self):
+        return all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind)
+
+    async def live_host_not_held(self, what):
+        await self.env.wait_for(self.behind_all_taken, BEHIND_LIMIT,
+                                f"{what}: the writes behind taken on RX A{self.progress()}")
+        await super().live_host_not_held(what)
+
+
+class ChosenFullQueueStall(FullQueueBehind, PeerBetweenStall):
     """TX B takes every beat of a 256-byte write from A but the last, and host A sends more writes toward B than
     the P queue holds, so the first of them is chosen to follow the held beat and RX A holds the rest when the
     stall event comes. With lead, host A first sends a write of that many bytes alone, and the others once it has
@@ -1023,21 +1043,6 @@ class ChosenFullQueueStall(PeerBetweenStall):
             await env.cycles(LEAD_CYCLES)
             first += 1
         await super().send_behind(first)
-
-    async def behind_taken(self, peers):
-        env = self.env
-        await env.cycles(CHOSEN_FILL_CYCLES)
-        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
-        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
-        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
-
-    def behind_all_taken(self):
-        return all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind)
-
-    async def live_host_not_held(self, what):
-        await self.env.wait_for(self.behind_all_taken, BEHIND_LIMIT,
-                                f"{what}: the writes behind taken on RX A{self.progress()}")
-        await super().live_host_not_held(what)
 
 
 @cocotb.test()

@@ -2,9 +2,13 @@ import cocotb
 
 from tb.model import REG_STALL_TIMEOUT
 from test_cont import place_offset, segment_base, start, with_context
-from test_cont_stall import ONE_BEAT_BYTES, PLACE, STALLED_BYTES, PeerBetweenStall, small_sizes, stall_probe_round
+from test_cont_stall import (
+    CHOSEN_FILL_WRITES, ONE_BEAT_BYTES, PLACE, STALLED_BYTES, FullQueueBehind, PeerBetweenStall, small_sizes,
+    stall_probe_round,
+)
 
 LEAD_OFFSET = 0xB_0000  # apart from the numbered writes of the stall
+FULL_QUEUE_STALL_US = 1
 
 
 # A WRITE HEADER WAITING ON THE STALLED PORT
@@ -54,6 +58,14 @@ class HeaderOnPortStall(PeerBetweenStall):
         await self.behind_taken([])
 
 
+class HeaderOnPortFullQueueStall(FullQueueBehind, HeaderOnPortStall):
+    """The header on the port as above, with more writes behind it than the P queue toward B holds."""
+
+    def __init__(self, env, microseconds, sizes, held_bytes):
+        super().__init__(env, sizes, held_bytes)
+        self.microseconds = microseconds
+
+
 async def header_on_port_round(env, what, stall):
     await stall_probe_round(env, what, stall)
     await env.quiesce()
@@ -71,6 +83,22 @@ async def test_stall_with_write_header_on_port_and_write_chosen_behind(dut):
     env = await start(dut, "stall_header_on_port_sunstone", watchdog=200_000)
     stall = HeaderOnPortStall(env, small_sizes(env), STALLED_BYTES)
     await header_on_port_round(env, "TX B stopped with a 256-byte write header on its port", stall)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_with_write_header_on_port_and_full_queue(dut):
+    """STALL_TIMEOUT is 1 us. TX B takes a 64-byte write from A and then holds tready low, with the header of a
+    256-byte write presented and not taken, and host A sends 40 writes of 1 to 16 DW toward B behind it, the
+    first of them chosen to follow and more than the P queue holds. From the stall event on RX A takes the rest of
+    them, and host A's 300 one-DW writes sent while contained and its BAR0 read behind them complete while TX B
+    stays stopped. Once the partner resumes, the 256-byte write is sent whole and nothing behind it, and the 40
+    writes and the 300 are counted."""
+    what = "TX B stopped with a 256-byte write header on its port and the P queue full"
+    env = await start(dut, "stall_header_full_queue_tanzanite", watchdog=200_000)
+    sizes = [4 * env.rng.randint(1, 16) for _ in range(CHOSEN_FILL_WRITES)]
+    stall = HeaderOnPortFullQueueStall(env, FULL_QUEUE_STALL_US, sizes, STALLED_BYTES)
+    await header_on_port_round(env, what, stall)
 
 
 @cocotb.test()
