@@ -825,12 +825,12 @@ The stalled side has ``STALL_TIMEOUT`` of 4 us and its TX backpressure off. The 
 
 The controller model keeps its unused grants across the function reset that a stall starts, because that reset is not seen at the ports, and the bridge keeps counting them (Reset). A 33rd unused grant fails the test.
 
-Writes held behind a stalled write (``test_cont_stall.py``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Writes held behind a stalled write (``test_cont_stall.py``, ``test_cont_stall_port.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A (or the beats a test names), and host A then sends peer writes toward B and window writes behind them. Peer writes, where a test sends them, are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
+Side B has ``STALL_TIMEOUT`` of 2 us unless a row says otherwise, and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A (or the beats a test names), and host A then sends peer writes toward B and window writes behind them. Peer writes, where a test sends them, are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. In ``test_cont_stall_port.py`` TX B instead takes a 64-byte write from A whole and then holds ``tready`` low, so the header of the next write is presented and not taken, and the first write behind it is chosen to follow. These tests are a module of their own because a property that fails there ends the simulation before cocotb writes its results file, and every test of the module is then reported without a result. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
 
-- the event within 2 us plus 1 us of the header, by ``CONT_STATUS`` polls from A every 40 cycles;
+- the event within ``STALL_TIMEOUT`` plus 1 us of the last header taken on TX B, by ``CONT_STATUS`` polls from A every 40 cycles until 400 cycles past the window, all answered within 2,000 cycles after that;
 - while TX B stays stopped, 300 one-DW window writes from host A toward B and a BAR0 read behind them, which RX A must all take and answer within 4,000 cycles, because they are dropped at ingress;
 - once the partner resumes, the held write, the write chosen behind its last beat if any, and nothing else of the stall completes on TX B, and ``CONT_DROPPED`` is exactly the other writes behind plus the 300, and matches the model;
 - side B's registers that the peer writes named read as B's function reset left them.
@@ -857,6 +857,44 @@ Side B has ``STALL_TIMEOUT`` of 2 us and nothing else queued. Its partner holds 
      - TX B stops with the last beat of the held write on its port, so the first of four small writes behind it is chosen and its header waits in the TX register slice until the partner resumes
    * - ``test_stall_with_only_peer_writes_behind_held_write``
      - 48 peer writes behind the held write and no window write, seven of every eight ``PEER_SPADn`` and the eighth ``PEER_DB_SET``. They all wait at B's egress, so the event must come in its window with nothing else queued, and none is counted
+   * - ``test_stall_with_write_chosen_behind_last_beat_and_full_queue``
+     - ``STALL_TIMEOUT`` of 1 us. TX B stops with the last beat of the held write on its port, and host A sends 40 writes of 1 to 16 DW behind it, the first of them chosen to follow. RX A must still hold some of them 150 cycles after they were queued, so the P queue toward B is full when the event comes, and it must take the rest once the event has come, at the latest 4,000 cycles after the checks made while TX B is stopped. The chosen write is sent after the held one and the other 39 are counted
+   * - ``test_stall_with_write_waiting_behind_last_beat_then_full_queue``
+     - the same with a ``STALL_TIMEOUT`` of 2 us and a 64-byte write sent first, which is chosen behind the last beat, and 40 writes of 1 to 16 DW sent 40 cycles after RX A has taken it. The 64-byte write is sent after the held one and the 40 are counted
+   * - ``test_stall_with_write_header_on_port_and_write_chosen_behind`` (``test_cont_stall_port.py``)
+     - the header of a 256-byte write on the port and four writes of 1 to 16 DW behind it. The first of them is chosen to follow, and because the beat on the port is not the last of its TLP it is dropped with the other three. The 256-byte write is sent whole, the four are counted, and no property fails
+   * - ``test_stall_with_write_header_on_port_and_full_queue`` (``test_cont_stall_port.py``)
+     - ``STALL_TIMEOUT`` of 1 us, the header of a 256-byte write on the port and 40 writes of 1 to 16 DW behind it, with the fill and take checks of the full-queue tests above. Only the 256-byte write is sent, and all 40 writes are counted
+   * - ``test_stall_with_one_beat_write_header_on_port_and_write_chosen_behind`` (``test_cont_stall_port.py``)
+     - the first header-on-port test with a 64-byte write, a header and one payload beat, on the port
+
+A split write dropped behind a kept second part (``test_cont_split_drop.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Side Y has a Max_Payload_Size of 128 bytes and side X one of 256, so the bridge splits a write from X longer than 32 DW in two. TX Y's controller advertises one posted header credit at a time and returns none. Host X sends a 46-DW write toward Y, whose first part of 32 DW TX Y takes, so its 14-DW second part waits for credit. Host X then sends a 38-DW write, which waits behind that second part. Forty cycles after RX X has taken it, with only the first part on TX Y so far, side X fails, and 20 cycles later TX Y gets one more posted header credit. Each test checks:
+
+- the second part of the 46-DW write leaves TX Y, and once TX Y has then been given 32 more posted header credits, no part of the 38-DW write leaves in the next 200 cycles;
+- once side X is enumerated again, the record names side X with the event's code, and ``CONT_DROPPED`` reads exactly 1 and matches the writes that the scoreboard saw go missing;
+- after re-arm, an 8-DW write from host X leaves TX Y with its own payload, as the model builds it (the failure message gives the first payload DW of the dropped write as well), and traffic of 20 writes and 6 reads from each host after it matches the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - event
+   * - ``test_split_drop_behind_kept_part_hot_reset_a``
+     - hot reset of A, writes from A toward B
+   * - ``test_split_drop_behind_kept_part_link_down_a``
+     - link down of A, writes from A toward B
+   * - ``test_split_drop_behind_kept_part_flr_a``
+     - FLR of A, writes from A toward B
+   * - ``test_split_drop_behind_kept_part_hot_reset_b``
+     - hot reset of B, writes from B toward A
+   * - ``test_split_drop_behind_kept_part_link_down_b``
+     - link down of B, writes from B toward A
+   * - ``test_split_drop_behind_kept_part_flr_b``
+     - FLR of B, writes from B toward A
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
