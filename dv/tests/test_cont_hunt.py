@@ -71,29 +71,6 @@ class OldWrites:
                 if tlp is not None and (tlp.fmt, tlp.type) in MEMORY_WRITES and bytes(tlp.data) in self.parts]
 
 
-def count_parts_before_event(scoreboard):
-    """The scoreboard counts a part of a split write toward its write only when the part arrives after an event, so
-    a second part that follows an event, behind a first part that arrived before it, is reported as sent without
-    its first. Count the parts matched before an event too, until the scoreboard does."""
-    observe_write = scoreboard.observe_write
-
-    def counted(name, tlp, cycle):
-        queue = scoreboard.posted[name]
-        head = queue[0] if queue else None
-        before = len(queue)
-        observe_write(name, tlp, cycle)
-        if head is not None and len(queue) == before - 1 and (not queue or queue[0] is not head) and head == tlp:
-            head.group.seen += 1
-
-    scoreboard.observe_write = counted
-
-
-async def start_env(dut, seed, watchdog, **settings):
-    env = await start(dut, seed, watchdog, **settings)
-    count_parts_before_event(env.scoreboard)
-    return env
-
-
 async def request_outcome(task):
     """The completion a request task returned, or None when the scoreboard told it that none will come."""
     try:
@@ -406,7 +383,7 @@ async def test_stall_split_second_part_waits(dut):
     comes in its window and the second part is dropped and counted once, behind its last beat the second part is
     sent. A third round adds a split write behind the last beat, dropped whole, and a fourth swaps the sizes and
     holds TX A on a middle beat with a split write behind."""
-    env = await start_env(dut, "hunt_split_part_wren", watchdog=300_000, mps=(256, 128))
+    env = await start(dut, "hunt_split_part_wren", watchdog=300_000, mps=(256, 128))
     await split_round(env, env.b, 1, 0, "TX B held on the middle beat of a split write's first part")
     await split_round(env, env.b, 2, 0, "TX B held on the last beat of a split write's first part")
     await split_round(env, env.b, 2, 1, "TX B held on the last beat of a split write's first part, one behind")
@@ -467,7 +444,7 @@ async def test_stall_forwarded_completion_waits(dut):
     """The only TLP waiting at the stalled egress is the answer to the stalled host's own read, built from its far
     completion behind a write held on the port: TX B held on a middle beat and on the last beat, then TX A on a
     middle beat."""
-    env = await start_env(dut, "hunt_forwarded_heron", watchdog=300_000)
+    env = await start(dut, "hunt_forwarded_heron", watchdog=300_000)
     await forwarded_round(env, env.b, 2, "TX B held on a middle beat with a forwarded completion behind")
     await forwarded_round(env, env.b, 4, "TX B held on the last beat with a forwarded completion behind")
     await forwarded_round(env, env.a, 1, "TX A held after the header with a forwarded completion behind")
@@ -534,7 +511,7 @@ async def credit_round(env, stalled, kind, what):
 async def test_stall_completion_without_credit(dut):
     """A completion toward the stalled host waits for completion credit that the partner never returns: a BAR0
     read's completion on TX B, then a window read's answer on TX B, then a BAR0 read's completion on TX A."""
-    env = await start_env(dut, "hunt_credit_plover", watchdog=300_000)
+    env = await start(dut, "hunt_credit_plover", watchdog=300_000)
     await credit_round(env, env.b, "local", "BAR0 completion on TX B without completion credit")
     await credit_round(env, env.b, "forwarded", "forwarded answer on TX B without completion credit")
     await credit_round(env, env.a, "local", "BAR0 completion on TX A without completion credit")
@@ -592,7 +569,7 @@ async def peer_round(env, stalled, kind, beats_taken, what):
 async def test_stall_peer_write_behind_held_write(dut):
     """A peer write behind a held window write, with window writes behind it: PEER_SPADn behind a middle beat on
     TX B, PEER_DB_SET behind the last beat on TX B, and PEER_DB_SET behind the header on TX A."""
-    env = await start_env(dut, "hunt_peer_stint", watchdog=300_000)
+    env = await start(dut, "hunt_peer_stint", watchdog=300_000)
     await peer_round(env, env.b, "spad", 2, "PEER_SPADn behind a middle beat on TX B")
     await peer_round(env, env.b, "doorbell", 4, "PEER_DB_SET behind the last beat on TX B")
     await peer_round(env, env.a, "doorbell", 1, "PEER_DB_SET behind the header on TX A")
@@ -633,7 +610,7 @@ async def presented_round(env, stalled, size, behind, what):
 async def test_stall_write_presented_on_port(dut):
     """The TLP on the stalled port is a 64-DW write whose header is presented and not taken, on TX A and then on TX
     B, each with four writes of 1 to 64 DW behind it."""
-    env = await start_env(dut, "hunt_presented_shrike", watchdog=300_000)
+    env = await start(dut, "hunt_presented_shrike", watchdog=300_000)
     await presented_round(env, env.a, HELD_BYTES, 4, "64-DW write presented on TX A")
     await presented_round(env, env.b, HELD_BYTES, 4, "64-DW write presented on TX B")
     env.check()
@@ -646,7 +623,7 @@ async def test_stall_write_presented_on_port(dut):
 async def test_stall_one_dw_write_presented_on_port(dut):
     """As above with a one-DW write presented on TX B and then on TX A. The assertion a_tx_fifo_ready of the TX unit
     of the stalled side fails at the event."""
-    env = await start_env(dut, "hunt_presented_merlin", watchdog=300_000)
+    env = await start(dut, "hunt_presented_merlin", watchdog=300_000)
     await presented_round(env, env.b, 4, 4, "one-DW write presented on TX B")
     await presented_round(env, env.a, 4, 4, "one-DW write presented on TX A")
     env.check()
@@ -1170,7 +1147,7 @@ class ReadyCycles:
 
 
 async def hunt(dut, seed, first_kind, mps=(256, 256), credits=None, ext_tag=(True, True)):
-    env = await start_env(dut, seed, watchdog=400_000, mps=mps, credits=credits, ext_tag=ext_tag)
+    env = await start(dut, seed, watchdog=400_000, mps=mps, credits=credits, ext_tag=ext_tag)
     await Hunt(env, first_kind).run()
 
 
@@ -1299,7 +1276,7 @@ async def test_split_write_second_part_waiting_at_source_event(dut):
     """A link down, hot reset and FLR of side A while the second part of a split write from A waits for posted
     credit on TX B, with a second split write behind it, each round from a global reset. The second part must be
     sent, the write behind it dropped and counted, and a write after re-arm must carry its own data."""
-    env = await start_env(dut, "split_source_event_tern", watchdog=200_000, mps=(256, 128), tx_pause=0, rx_gaps=0)
+    env = await start(dut, "split_source_event_tern", watchdog=200_000, mps=(256, 128), tx_pause=0, rx_gaps=0)
     problems = []
     for code, name in ((EVENT_LINK_DOWN, "link down"), (EVENT_HOT_RESET, "hot reset"), (EVENT_FLR, "FLR")):
         what = f"{name} of side A with a second part waiting for credit"
