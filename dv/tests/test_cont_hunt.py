@@ -616,19 +616,6 @@ async def test_stall_write_presented_on_port(dut):
     env.check()
 
 
-# An RTL assertion that fails stops the simulation and with it every later test of the module, so this test is
-# skipped in make test and runs when named with TESTCASE.
-@cocotb.test(skip=True)
-@with_context
-async def test_stall_one_dw_write_presented_on_port(dut):
-    """As above with a one-DW write presented on TX B and then on TX A. The assertion a_tx_fifo_ready of the TX unit
-    of the stalled side fails at the event."""
-    env = await start(dut, "hunt_presented_merlin", watchdog=300_000)
-    await presented_round(env, env.b, 4, 4, "one-DW write presented on TX B")
-    await presented_round(env, env.a, 4, 4, "one-DW write presented on TX A")
-    env.check()
-
-
 # RANDOM CONTAINMENT HUNT
 HUNT_KINDS = ("link down", "hot reset", "FLR", "Initiate FLR", "egress stall")
 HUNT_CODES = {"link down": EVENT_LINK_DOWN, "hot reset": EVENT_HOT_RESET, "FLR": EVENT_FLR,

@@ -2,6 +2,7 @@ import cocotb
 
 from tb.model import REG_STALL_TIMEOUT
 from test_cont import place_offset, segment_base, start, with_context
+from test_cont_hunt import presented_round
 from test_cont_stall import (
     CHOSEN_FILL_WRITES, ONE_BEAT_BYTES, PLACE, STALLED_BYTES, FullQueueBehind, PeerBetweenStall, small_sizes,
     stall_probe_round,
@@ -108,3 +109,17 @@ async def test_stall_with_one_beat_write_header_on_port_and_write_chosen_behind(
     env = await start(dut, "stall_short_header_on_port_labradorite", watchdog=200_000)
     stall = HeaderOnPortStall(env, small_sizes(env), ONE_BEAT_BYTES)
     await header_on_port_round(env, "TX B stopped with a 64-byte write header on its port", stall)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_one_dw_write_presented_on_port(dut):
+    """TX B holds tready low with nothing on its port, and host A then sends a one-DW write toward B, whose header
+    is presented and not taken, with four writes of 1 to 64 DW behind it. The stall event comes in its window, the
+    live host's reads are answered with CA, and its writes sent while contained and its BAR0 read behind them
+    complete while TX B stays stopped. Once the partner resumes, the presented write is sent and the four writes
+    behind it are counted. The same follows with the roles swapped."""
+    env = await start(dut, "hunt_presented_merlin", watchdog=300_000)
+    await presented_round(env, env.b, 4, 4, "one-DW write presented on TX B")
+    await presented_round(env, env.a, 4, 4, "one-DW write presented on TX A")
+    env.check()
