@@ -186,18 +186,18 @@ class Controller:
                     return
         raise AssertionError(f"TX {self.name} took {taken} beats of {what} in 4,000 cycles")
 
-    async def hold_tx_after_tlp(self, what):
+    async def hold_tx_after_tlp(self, what, limit=4_000):
         """Hold TX tready low once the last beat of the TLP on the port has been taken, so the next header waits
         on the port."""
         bus = self.tx_bus
         edge = RisingEdge(self.clock)
-        for _ in range(4_000):
+        for _ in range(limit):
             await edge
             if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
                 self.sink.pause = True
                 bus.tready.value = 0
                 return
-        raise AssertionError(f"TX {self.name} did not finish {what} in 4,000 cycles")
+        raise AssertionError(f"{what}: no TLP ended on TX {self.name} within {limit:,} cycles")
 
     # LINK AND FUNCTION RESETS
     def restore_ports(self):

@@ -11,8 +11,7 @@ from tb.memory import Answer
 from tb.model import (
     BAR0_ID_VALUE, CFG_DEVICE_CONTROL, CONT_HAS_HEADER, DEVCTL_INITIATE_FLR, EVENT_FLR, EVENT_HOT_RESET,
     EVENT_INITIATE_FLR, EVENT_LINK_DOWN, EVENT_STALL, MASK32, MEMORY_WRITES, REG_CNT_UNEXP_CPL, REG_CONT_CAUSE,
-    REG_CONT_DROPPED, REG_CONT_HDR0, REG_CONT_STATUS, REG_ID, REG_STALL_TIMEOUT, STATUS_ARMED, STATUS_CONTAINED,
-    STATUS_FLUSHED,
+    REG_CONT_HDR0, REG_CONT_STATUS, REG_ID, REG_STALL_TIMEOUT, STATUS_ARMED, STATUS_CONTAINED, STATUS_FLUSHED,
 )
 from tb.msg_model import (
     EVENT_VECTOR_RESET, REG_DB_MASK, REG_DB_STATUS, REG_PEER_DB_SET, REG_PEER_SPAD, REG_SPAD, SPADS,
@@ -23,7 +22,9 @@ from test_cont import (
     place_offset, program_segments, reenumerate, segment_base, start, with_context,
 )
 from test_cont_events import poll_contained
+from test_cont_stall import wait_flushed
 from test_msg import Vectors, msix_control, posted_write_tlp
+from test_reads import random_bytes
 
 CYCLES_PER_US = 575
 STALL_US = 2
@@ -39,13 +40,8 @@ PROBE_OFFSET = 0xB_0000
 PROBE_WRITES = 64
 PROBE_SPACING = 0x400
 PROBE_LIMIT = 3_000
-FLUSH_LIMIT = 2_000
 INTERRUPT_LIMIT = 4_000
 ANSWER_BYTES = 256  # one completion of five beats at Max_Payload_Size 256
-
-
-def random_bytes(env, count):
-    return bytes(env.rng.getrandbits(8) for _ in range(count))
 
 
 def write_parts(tlp, max_payload):
@@ -233,7 +229,7 @@ class StallCase:
         for number in range(PROBE_WRITES):
             size = 4 * env.rng.randint(1, self.live.state.max_payload // 4)
             tlp = host.window_write(PROBE_PLACE[0], place_offset(PROBE_PLACE, PROBE_OFFSET + PROBE_SPACING * number),
-                                    random_bytes(env, size))
+                                    random_bytes(env.rng, size))
             self.old.add(tlp, self.stalled.state.max_payload)
             writes.append(tlp)
         self.probes = PROBE_WRITES
@@ -260,16 +256,9 @@ class StallCase:
         self.stalled.ctrl.sink.pause = False
 
     async def wait_flushed(self):
-        """CONT_STATUS from the live side until the flush has finished; returns CONT_DROPPED read right after."""
-        env = self.env
-        begin = env.cycle
-        while env.cycle - begin < FLUSH_LIMIT:
-            status = (await bar0(self.live, REG_CONT_STATUS))[0]
-            if status & STATUS_FLUSHED:
-                assert status & STATUS_CONTAINED, f"{self.what}: CONT_STATUS {status:#x}, re-armed before the arm writes"
-                return (await bar0(self.live, REG_CONT_DROPPED))[0]
-            await env.cycles(20)
-        raise AssertionError(f"{self.what}: flush not finished {FLUSH_LIMIT} cycles later{env.first_errors()}")
+        """CONT_DROPPED read right after the flush has finished."""
+        _, dropped = await wait_flushed(self.env, self.live, self.what)
+        return dropped
 
     def writes_on_stalled_tx(self, count):
         """(number, part) of the held writes seen on the stalled TX since the mark, the second part of a split
@@ -317,7 +306,7 @@ class StallCase:
         env = self.env
         fresh = {}
         for number in numbers:
-            data = random_bytes(env, HELD_BYTES)
+            data = random_bytes(env.rng, HELD_BYTES)
             self.live.host.window_write(HELD_PLACE[0], self.offset(number), data)
             fresh[number] = data
         await env.quiesce()
@@ -349,9 +338,9 @@ async def split_round(env, stalled, beats_taken, behind, what):
     case = StallCase(env, stalled, what)
     await case.prepare()
     stopper = case.hold(beats_taken, "the first part of the split write")
-    case.live_write(0, random_bytes(env, HELD_BYTES))
+    case.live_write(0, random_bytes(env.rng, HELD_BYTES))
     for number in range(1, behind + 1):
-        case.live_write(number, random_bytes(env, HELD_BYTES))
+        case.live_write(number, random_bytes(env.rng, HELD_BYTES))
     await stopper
     await env.cycles(1)
     header = stalled.ctrl.tx_start
@@ -410,7 +399,7 @@ async def forwarded_round(env, stalled, beats_taken, what):
     await env.cycles(20)
 
     stopper = case.hold(beats_taken, "the held write")
-    case.live_write(0, random_bytes(env, HELD_BYTES))
+    case.live_write(0, random_bytes(env.rng, HELD_BYTES))
     await stopper
     await env.cycles(1)
     header = stalled.ctrl.tx_start
@@ -480,7 +469,7 @@ async def credit_round(env, stalled, kind, what):
     await env.cycles(40)
 
     count = len(ctrl.tx_log)
-    case.live_write(0, random_bytes(env, 64))
+    case.live_write(0, random_bytes(env.rng, 64))
     await env.wait_for(lambda: len(ctrl.tx_log) > count, 1_000, f"{what}: the live host's write on TX {stalled.name}")
     header = ctrl.tx_log[-1][0]
     valid = []
@@ -527,7 +516,7 @@ async def peer_round(env, stalled, kind, beats_taken, what):
     case = StallCase(env, stalled, what)
     await case.prepare()
     stopper = case.hold(beats_taken, "the held write")
-    case.live_write(0, random_bytes(env, HELD_BYTES))
+    case.live_write(0, random_bytes(env.rng, HELD_BYTES))
     await stopper
     await env.cycles(1)
     header = stalled.ctrl.tx_start
@@ -541,7 +530,7 @@ async def peer_round(env, stalled, kind, beats_taken, what):
     case.live.host.send(peer)
     behind = 3
     for number in range(1, behind + 1):
-        case.live_write(number, random_bytes(env, 4 * env.rng.randint(1, 64)))
+        case.live_write(number, random_bytes(env.rng, 4 * env.rng.randint(1, 64)))
     await env.wait_for(lambda: case.live.ctrl.rx_idle(), 1_000, f"{what}: writes taken on RX {case.live.name}")
     last = beats_taken == 4
     await case.event_window(header, expected_beat="last" if last else "middle")
@@ -586,9 +575,9 @@ async def presented_round(env, stalled, size, behind, what):
     header = stalled.ctrl.tx_start
     stalled.ctrl.sink.pause = True
     await env.cycles(2)
-    case.live_write(0, random_bytes(env, size))
+    case.live_write(0, random_bytes(env.rng, size))
     for number in range(1, behind + 1):
-        case.live_write(number, random_bytes(env, 4 * env.rng.randint(1, 64)))
+        case.live_write(number, random_bytes(env.rng, 4 * env.rng.randint(1, 64)))
     await env.wait_for(lambda: case.live.ctrl.rx_idle(), 1_000, f"{what}: writes taken on RX {case.live.name}")
     await case.event_window(header, expected_beat="header")
     await case.check_event(flush_held=True)
@@ -682,7 +671,7 @@ class HuntFlow:
         if (offset % 4 + size + 3) // 4 * 4 > largest:
             offset -= offset % 4
         tlp = self.side.host.window_write(place[0], place_offset(place, offset),
-                                          random_bytes(self.env, size), ro=rng.random() < 0.2)
+                                          random_bytes(rng, size), ro=rng.random() < 0.2)
         self.hunt.sent_write(tlp, self.side.peer.state.max_payload)
 
     def read(self):
@@ -946,7 +935,7 @@ class Hunt:
             size = rng.randint(4, live.state.max_payload) // 4 * 4
             place = rng.choice(PLACES)
             offset = rng.randrange(HUNT_PAGES) * PAGE + rng.randrange(PAGE - size + 1) // 4 * 4
-            tlp = live.host.window_write(place[0], place_offset(place, offset), random_bytes(env, size))
+            tlp = live.host.window_write(place[0], place_offset(place, offset), random_bytes(env.rng, size))
             self.sent_write(tlp, failed.state.max_payload)
         await self.stop_flows()
         earliest = header + STALL_US * CYCLES_PER_US
@@ -1213,8 +1202,8 @@ async def split_at_source_round(env, code, what):
     b.ctrl.hold_credits()
     fill = DEFAULT_CREDITS["ph"] - 1
     for number in range(fill):
-        a.host.window_write(0, place_offset(HELD_PLACE, HELD_OFFSET + 0x4000 + 4 * number), random_bytes(env, 4))
-    writes = [random_bytes(env, HELD_BYTES) for _ in range(2)]
+        a.host.window_write(0, place_offset(HELD_PLACE, HELD_OFFSET + 0x4000 + 4 * number), random_bytes(env.rng, 4))
+    writes = [random_bytes(env.rng, HELD_BYTES) for _ in range(2)]
     for number, data in enumerate(writes):
         a.host.window_write(0, place_offset(HELD_PLACE, HELD_OFFSET + 0x1000 * number), data)
     count = len(b.ctrl.tx_log)
@@ -1236,7 +1225,7 @@ async def split_at_source_round(env, code, what):
         problems.append(f"{what}: the first write did not reach B whole")
     await clear_record(env)
     await env.rearm()
-    data = random_bytes(env, HELD_BYTES)
+    data = random_bytes(env.rng, HELD_BYTES)
     a.host.window_write(0, place_offset(HELD_PLACE, HELD_OFFSET + 0x1000), data)
     await env.quiesce()
     seen = b.mem.read(far + 0x1000, HELD_BYTES)

@@ -32,7 +32,22 @@ SHORT_TAGS = 32  # far side with Extended Tag Field Enable clear
 TAG_SLACK = 64  # from a tag's release to the header of the piece that waits for it
 INTERRUPT_LIMIT = 4_000
 POLL_LIMIT = 2_000  # from the last CONT_STATUS read sent around the event to its answer
+FLUSH_LIMIT = 2_000
 OLD_GRANT_READS = 8
+
+
+async def wait_flushed(env, live, what, limit=FLUSH_LIMIT):
+    """Poll CONT_STATUS from the live side until the flush has finished; returns the cycles waited and
+    CONT_DROPPED read right after."""
+    start_cycle = env.cycle
+    while env.cycle - start_cycle < limit:
+        status = (await bar0(live, REG_CONT_STATUS))[0]
+        if status & STATUS_FLUSHED:
+            assert status & STATUS_CONTAINED, f"{what}: CONT_STATUS {status:#x}, re-armed before the arm writes"
+            dropped = (await bar0(live, REG_CONT_DROPPED))[0]
+            return env.cycle - start_cycle, dropped
+        await env.cycles(20)
+    raise AssertionError(f"{what}: flush not finished {limit} cycles later{env.first_errors()}")
 
 
 # STALL IN THE MIDDLE OF A WRITE
@@ -204,19 +219,8 @@ class MidWriteStall:
                 f"{what}: CONT_STATUS {status:#x}, flush finished while the stalled write sits on TX {self.far.name}"
             await self.env.cycles(spacing)
 
-    async def wait_flushed(self, what, limit=2_000):
-        """Poll CONT_STATUS from the live side until the flush has finished; returns the cycles waited and
-        CONT_DROPPED read right after."""
-        env = self.env
-        start_cycle = env.cycle
-        while env.cycle - start_cycle < limit:
-            status = await self.status()
-            if status & STATUS_FLUSHED:
-                assert status & STATUS_CONTAINED, f"{what}: CONT_STATUS {status:#x}, re-armed before the arm writes"
-                dropped = (await bar0(self.near, REG_CONT_DROPPED))[0]
-                return env.cycle - start_cycle, dropped
-            await env.cycles(20)
-        raise AssertionError(f"{what}: flush not finished {limit} cycles later{env.first_errors()}")
+    async def wait_flushed(self, what, limit=FLUSH_LIMIT):
+        return await wait_flushed(self.env, self.near, what, limit)
 
     def resume(self):
         self.far.ctrl.sink.pause = False
@@ -444,20 +448,27 @@ def small_sizes(env):
     return [4 * env.rng.randint(1, 16) for _ in range(4)]
 
 
-class FullQueueStall(PeerBetweenStall):
+class QueueFilled:
+    """For a stall of PeerBetweenStall's kind whose writes behind are more than the P queue toward B holds: RX A
+    must still hold some of them fill_cycles after they were sent."""
+
+    fill_cycles = FILL_CYCLES
+
+    async def behind_taken(self, peers):
+        env = self.env
+        await env.cycles(self.fill_cycles)
+        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
+        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
+        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+
+
+class FullQueueStall(QueueFilled, PeerBetweenStall):
     """TX B takes the header of a 256-byte write from A and then nothing more, and host A sends more 256-byte writes
     toward B than the P queue holds, so the queue's headers and payload beats are all taken when the stall event
     comes and RX A holds the rest."""
 
     def __init__(self, env):
         super().__init__(env, [], [STALLED_BYTES] * FILL_WRITES)
-
-    async def behind_taken(self, peers):
-        env = self.env
-        await env.cycles(FILL_CYCLES)
-        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
-        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
-        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
 
 
 async def peer_between_round(env, what, peers, sizes, held_bytes=STALLED_BYTES, beats_taken=1):
@@ -1001,16 +1012,10 @@ LEAD_CYCLES = 40  # from the RX take of the first write behind to the others, ti
 BEHIND_LIMIT = 4_000  # from the event to RX A taking the rest of the writes behind
 
 
-class FullQueueBehind:
-    """For a stall of PeerBetweenStall's kind whose writes behind are more than the P queue toward B holds: RX A
-    must still hold some of them before the stall event, and take the rest once it has come."""
+class FullQueueBehind(QueueFilled):
+    """As QueueFilled, and RX A must take the rest of the writes behind once the stall event has come."""
 
-    async def behind_taken(self, peers):
-        env = self.env
-        await env.cycles(CHOSEN_FILL_CYCLES)
-        taken = sum(1 for tlp in self.behind if getattr(tlp, "rx_end", None) is not None)
-        env.log.info("RX A took %d of %d writes toward B before the stall event", taken, len(self.behind))
-        assert taken < len(self.behind), f"RX A took all {taken} writes toward B, so the P queue never filled"
+    fill_cycles = CHOSEN_FILL_CYCLES
 
     def behind_all_taken(self):
         return all(getattr(tlp, "rx_end", None) is not None for tlp in self.behind)

@@ -15,7 +15,7 @@ from test_cont import (
     BOUND, PAGE, answer_kind, check_dropped, clear_record, place_offset, reenumerate, start, wait_answers,
     with_context,
 )
-from test_credit_return import ENUMERATION_LIMIT, free_credits, reenumerate_and_rearm
+from test_credit_return import ENUMERATION_LIMIT, free_credits, port_kind, reenumerate_and_rearm
 
 CYCLES_PER_US = 575
 STALL_US = 2
@@ -131,19 +131,11 @@ async def hold_on_header(env, side, kinds, what, limit=ARRIVAL_LIMIT):
     ctrl = side.ctrl
     bus = ctrl.tx_bus
     edge = RisingEdge(ctrl.clock)
-    for _ in range(limit):
-        await edge
-        if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
-            hold_now(side)
-            break
-    else:
-        raise AssertionError(f"{what}: no TLP ended on TX {side.name} within {limit} cycles")
+    await ctrl.hold_tx_after_tlp(what, limit)
     for _ in range(limit):
         await edge
         if bus.tvalid.value.binstr == "1":
-            dword = bus.tdata.value.integer & 0xFFFFFFFF
-            kind = (dword >> 29 & 0x7, dword >> 24 & 0x1F)
-            if kind in kinds:
+            if port_kind(ctrl) in kinds:
                 return
             # another class came first: let it go and wait for the next end of a TLP
             release_tx(side)
@@ -163,8 +155,7 @@ async def hold_after_header(env, side, kinds, what, limit=ARRIVAL_LIMIT):
             continue
         last = bus.tlast.value.binstr == "1"
         if not inside and not last:
-            dword = bus.tdata.value.integer & 0xFFFFFFFF
-            if (dword >> 29 & 0x7, dword >> 24 & 0x1F) in kinds:
+            if port_kind(ctrl) in kinds:
                 hold_now(side)
                 return
         inside = not last

@@ -43,14 +43,7 @@ async def hold_on_header(env, side, kinds, what, limit=ARRIVAL_LIMIT):
     bus = ctrl.tx_bus
     edge = RisingEdge(ctrl.clock)
     ctrl.tx_pause(0)
-    for _ in range(limit):
-        await edge
-        if bus.tvalid.value.binstr == "1" and bus.tready.value.binstr == "1" and bus.tlast.value.binstr == "1":
-            ctrl.sink.pause = True
-            bus.tready.value = 0
-            break
-    else:
-        raise AssertionError(f"{what}: no TLP ended on TX {side.name} within {limit} cycles")
+    await ctrl.hold_tx_after_tlp(what, limit)
     for _ in range(limit):
         await edge
         if bus.tvalid.value.binstr == "1":
