@@ -828,7 +828,7 @@ The controller model keeps its unused grants across the function reset that a st
 Writes held behind a stalled write (``test_cont_stall.py``, ``test_cont_stall_port.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Side B has ``STALL_TIMEOUT`` of 2 us unless a row says otherwise, and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A (or the beats a test names), and host A then sends peer writes toward B and window writes behind them. Peer writes, where a test sends them, are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. In ``test_cont_stall_port.py`` TX B instead takes a 64-byte write from A whole and then holds ``tready`` low, so the header of the next write is presented and not taken, and the first write behind it is chosen to follow. These tests are a module of their own because a property that fails there ends the simulation before cocotb writes its results file, and every test of the module is then reported without a result. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
+Side B has ``STALL_TIMEOUT`` of 2 us unless a row says otherwise, and nothing else queued. Its partner holds ``tready`` low once TX B has taken the header of a write from A (or the beats a test names), and host A then sends peer writes toward B and window writes behind them. Peer writes, where a test sends them, are committed because the write ahead of them has started, and they wait for its last beats, so every TLP at B's egress sits behind a peer write. In ``test_cont_stall_port.py`` TX B instead takes a 64-byte write from A whole and then holds ``tready`` low, so the header of the next write is presented and not taken, and the first write behind it is chosen to follow. These tests are a module of their own because a property that fails there ends the simulation before cocotb writes its results file, and every test of the module is then reported without a result. The module also holds ``test_stall_one_dw_write_presented_on_port``, which is described with the containment hunt below. Each test uses the event placement, beat check and live-side checks of the stall tests above, and then checks:
 
 - the event within ``STALL_TIMEOUT`` plus 1 us of the last header taken on TX B, by ``CONT_STATUS`` polls from A every 40 cycles until 400 cycles past the window, all answered within 2,000 cycles after that;
 - while TX B stays stopped, 300 one-DW window writes from host A toward B and a BAR0 read behind them, which RX A must all take and answer within 4,000 cycles, because they are dropped at ingress;
@@ -895,6 +895,94 @@ Side Y has a Max_Payload_Size of 128 bytes and side X one of 256, so the bridge 
      - link down of B, writes from B toward A
    * - ``test_split_drop_behind_kept_part_flr_b``
      - FLR of B, writes from B toward A
+
+Containment hunt (``test_cont_hunt.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This module holds directed egress stall tests, in which a single chosen TLP waits at the stalled egress, a random hunt over every kind of event, and a reduced case of a split write at an event of its source side. The seed that each test names is given with it.
+
+In the directed stall tests the stalled side has ``STALL_TIMEOUT`` of 2 us and its TX backpressure off, and the live side has MSI-X enabled with ``EVENT_VECTOR`` at its reset value. Before each round the live host sends three 64-byte reads whose pieces the stalled side's far completer holds, so each of them is owed one synthesized answer, and nothing else waits at the stalled egress but what the round queues there. The event is placed as in the stall tests above, and where a round names the beat on the stalled port it is read at the start and at the end of the window. Every round checks:
+
+- the event within ``STALL_TIMEOUT`` plus 1 us of the last header taken on the stalled TX, by ``CONT_STATUS`` polls from the live side every 40 cycles;
+- ``CONT_CAUSE`` code 5 for the stalled side with no header recorded and ``CONT_HDR`` zero, ``CONT_STATUS`` contained with neither side armed and, where a TLP is held on the port, the flush not finished, an MSI-X write of ``EVENT_VECTOR`` on the live TX, and one CA for each of the three reads within 1,000 cycles of the end of the window;
+- while the stalled TX stays stopped, 64 window writes of 1 DW up to the live side's Max_Payload_Size toward the stalled side and a BAR0 read of ``ID`` behind them, which the live side must answer within 3,000 cycles. ``CONT_HDR`` must then hold the header of the first of these writes;
+- once the partner resumes, exactly the TLPs that the row names complete on the stalled TX, and ``CONT_DROPPED`` is exactly the round's other writes plus the 64, both when the flush has finished and after re-enumeration, where it is also checked against the writes the scoreboard saw go missing;
+- exactly one MSI-X write on the live TX in all, and the held far completions, released after re-enumeration, dropped with ``CNT_UNEXP_CPL`` zero on the stalled side;
+- after re-arm, writes to the addresses of the round's writes leave their new data in far memory, no write from before the event reaches either TX, and 12 writes and 4 reads per host match the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - test
+     - seed
+     - stimulus
+   * - ``test_stall_split_second_part_waits``
+     - ``hunt_split_part_wren``
+     - the stalled side at Max_Payload_Size 128 and the writing side at 256, so a 256-byte write leaves in two parts of three beats. Behind a middle beat of the first part the second part is dropped and counted once, and behind its last beat the second part has been chosen and is sent. Rounds on TX B with a middle beat, a last beat, and a last beat with another 256-byte write behind (dropped whole), then with the sizes swapped on TX A with a middle beat and one write behind
+   * - ``test_stall_forwarded_completion_waits``
+     - ``hunt_forwarded_heron``
+     - the stalled host reads 256 bytes, and its far completer releases the piece once the stalled TX is held inside a 256-byte write of the live host, so the answer, one completion of five beats, is the only TLP at the stalled egress. Behind a middle beat it is never sent, and behind the last beat it is sent whole. Rounds on TX B after two and after four beats, and on TX A after the header
+   * - ``test_stall_completion_without_credit``
+     - ``hunt_credit_plover``
+     - the stalled TX has no completion credit and gets none back. A completion toward the stalled host waits for it, and a 64-byte write of the live host is then the last header the stalled TX takes, so its port stays empty and no TLP from before the event may follow. The stalled TX must present no beat through the event window, the waiting completion must not leave in the 300 cycles after the credit is given back, and a BAR0 read gets no completion. Rounds with the completion of a BAR0 read of ``SPAD0`` on TX B, the answer to a 256-byte window read on TX B, and a BAR0 completion on TX A
+   * - ``test_stall_peer_write_behind_held_write``
+     - ``hunt_peer_stint``
+     - a 256-byte window write held on the stalled TX with a ``PEER_SPADn`` or ``PEER_DB_SET`` write and three window writes of 1 to 64 DW behind it. Behind a middle beat only the held write is sent, and behind the last beat the first window write may follow it. The peer write is not counted, and the register it names reads 0 on the stalled side after re-arm. Rounds with ``PEER_SPADn`` behind a middle beat on TX B, ``PEER_DB_SET`` behind the last beat on TX B, and ``PEER_DB_SET`` after the header on TX A
+   * - ``test_stall_write_presented_on_port``
+     - ``hunt_presented_shrike``
+     - the stalled TX holds ``tready`` low with nothing on its port, and the live host then sends a 64-DW write, whose header is presented and not taken, with four writes of 1 to 64 DW behind it. The presented write has begun, so it is the one write sent, and the four are counted. TX A, then TX B
+   * - ``test_stall_one_dw_write_presented_on_port`` (``test_cont_stall_port.py``)
+     - ``hunt_presented_merlin``
+     - the same with a one-DW write presented, on TX B and then on TX A. It is placed in ``test_cont_stall_port.py`` for the reason given above
+
+The random tests each run three events from a global reset, each of a side chosen at random, taking the kinds in turn from the one that the row names, in the order link down, hot reset, FLR, Initiate FLR and egress stall. Both sides have MSI-X enabled with ``EVENT_VECTOR`` and doorbells 0 to 3 unmasked, ``STALL_TIMEOUT`` of 4 us, which is longer than any hold of the hunt, ``CPL_TIMEOUT`` of 20 us, and ``ALL_ONES`` set with a probability of 0.4. TX backpressure of 0.1 to 0.4 and RX gaps of 0 to 0.3 are drawn once per test.
+
+In each round both hosts send paced random traffic for 300 to 2,500 cycles: window writes of 1 byte up to their own Max_Payload_Size, a fifth of them with Relaxed Ordering, reads of 4 bytes to 4 KB with at most six open per host, peer scratchpad and doorbell writes, and BAR0 reads. Meanwhile a random side has its credit returns held, or its ``tready`` held low inside a TLP, for 40 to 500 cycles at a time. A link down, hot reset or FLR is driven at the cycle the round reaches, held back for up to 200 cycles while a queued peer write has two or fewer writes left to start ahead of it, and the failed host writes Initiate FLR itself. The failed side's far completer holds its completions around an FLR or Initiate FLR. For an egress stall the failed TX is held at a random beat of a TLP, the live host sends 2 to 5 writes toward it, and both hosts stop so that the streams drain before the stall window. After the event the live host alone sends traffic for 200 to 1,200 cycles, which is handled at ingress. Each round checks:
+
+- every TLP on both TXs against the model and the scoreboard's containment rules;
+- every read of the live host received before the event answered once, with data if its answer had started and otherwise as its ``ALL_ONES`` selects, within 1,000 cycles in which its TX was ready, counted from the event, or from the end of the stall window or of a hold of that TX in progress at the event;
+- after a stall, the event within its window as in the directed tests, and a BAR0 read of ``ID`` by the live host answered within 3,000 cycles of the end of the window;
+- every read of the failed host and every BAR0 read ended;
+- once the failed side is enumerated and programmed again, the record with the event's code and side from the live side, ``CONT_STATUS`` exactly contained and flushed within 3,000 cycles, and ``CONT_DROPPED`` against the writes the scoreboard saw go missing. Both hosts then arm in a random order.
+
+After the third round both hosts send traffic for 1,500 to 2,500 cycles, with holds. Every read must then be answered with data, the scoreboard and both far memories must be clean, and no write part sent before an event, told apart by its random payload, may reach either TX after the re-arm that followed that event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - test
+     - seed
+     - settings and first event
+   * - ``test_hunt_lapwing``
+     - ``hunt_lapwing``
+     - side B at Max_Payload_Size 128, link down
+   * - ``test_hunt_kestrel``
+     - ``hunt_kestrel``
+     - side A at Max_Payload_Size 128, completion credit of TX B finite (CPLH 24, CPLD 192), hot reset
+   * - ``test_hunt_avocet``
+     - ``hunt_avocet``
+     - side B at Max_Payload_Size 128, Extended Tag Field Enable clear on side A, FLR
+   * - ``test_hunt_dunlin``
+     - ``hunt_dunlin``
+     - side A at Max_Payload_Size 128, completion credit of TX A finite (CPLH 24, CPLD 192), Initiate FLR
+   * - ``test_hunt_curlew``
+     - ``hunt_curlew``
+     - side B at Max_Payload_Size 128, egress stall
+   * - ``test_hunt_sanderling``
+     - ``hunt_sanderling``
+     - side A at Max_Payload_Size 128, egress stall
+   * - ``test_hunt_godwit``
+     - ``hunt_godwit``
+     - side B at Max_Payload_Size 128, completion credit of both TXs finite (CPLH 24, CPLD 192), Initiate FLR
+   * - ``test_hunt_whimbrel``
+     - ``hunt_whimbrel``
+     - side A at Max_Payload_Size 128, Extended Tag Field Enable clear on side B, FLR
+
+The other side runs at Max_Payload_Size 256 in every random test.
+
+``test_split_write_second_part_waiting_at_source_event`` (seed ``split_source_event_tern``) is a reduced case of a hunt failure. Side B has Max_Payload_Size 128 and side A 256, with no TX backpressure or RX gaps, and B's partner holds its posted credit returns. Host A sends 31 one-DW writes toward B, which leave TX B one posted header credit, and then two 256-byte writes, each split in two. TX B must take the first part of the first write and nothing more in the next 20 cycles. Side A then has a link down, a hot reset or an FLR, and the held credits return 100 cycles later. The second part must be sent, because its destination is live, and the second write dropped. ``CONT_DROPPED`` must read exactly 1 after re-enumeration, the first write must reach B's far memory whole, and after re-arm a write of host A to the second write's address must leave its own data there, with no scoreboard error. Each of the three rounds starts from a global reset, and the test reports the problems of all of them.
 
 TX held low across an event (``test_cont_held_tx.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
