@@ -41,13 +41,6 @@ class SplitBehindSplit:
         return [tlp for _, tlp in self.env.b.ctrl.tx_log[since:]
                 if (tlp.fmt, tlp.type) in MEMORY_WRITES and tlp.address == address]
 
-    def credit_first_part(self):
-        """The scoreboard counts the parts of a split write only among those it takes as optional at an event, so
-        the first part that TX B took before the event is credited to its write here."""
-        for candidate in self.env.scoreboard.optional["B"]:
-            if candidate.part == 1 and candidate.address == self.translated(0) + 128:
-                candidate.group.seen = max(candidate.group.seen, 1)
-
     def payload(self, dwords):
         return bytes(self.env.rng.getrandbits(8) for _ in range(4 * dwords))
 
@@ -71,7 +64,6 @@ class SplitBehindSplit:
         assert not self.seen(self.translated(0) + 128, mark), f"{what}: second part left without posted credit"
 
         env.fail({a: self.code})
-        self.credit_first_part()
         await env.cycles(STAGE_CYCLES)
         b.ctrl.set_credits(ph=1)
         await env.wait_for(lambda: self.seen(self.translated(0) + 128, mark), PART_LIMIT,
