@@ -731,7 +731,7 @@ An event of side X is one of these, with its code in ``CONT_CAUSE``:
      - Initiate Function Level Reset written to 1 on side X, once the completion of that configuration write has started on TX X
      - held until completion or timeout
    * - 5
-     - egress stall of side X: while ``i_link_up`` is high and a TLP waits at side X's egress (a peer write toward side X waits there until it is applied), no TLP header has been taken by TX X for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more)
+     - egress stall of side X: while ``i_link_up`` is high, a TLP has waited at side X's egress for more than ``STALL_TIMEOUT`` microseconds (and at most one microsecond more) and TX X has taken no TLP header in that time (the wait is described below)
      - held until completion or timeout
 
 An event is acted on two cycles after its input changes (for codes 4 and 5, one cycle after the condition arises). A TLP received before the event is still in the receive pipeline if it has not left it before the cycle the event is acted on. A TLP leaves the receive pipeline 3 cycles after RX takes its last beat if it has two or more payload beats, 4 cycles after if it has one and 5 cycles after if it has none, or later if it waits behind a configuration write. A completion leaves it when its header reaches the tag tracker with its first payload beat, 3 cycles after RX takes that beat, or 4 cycles after RX takes the header beat of a completion without data. Whether a TLP has left it decides whether a posted write of the failed side is counted in ``CONT_DROPPED``, whether a window TLP of the live side is handled at ingress (and can be recorded in ``CONT_HDR``) and whether a completion is discarded on a link down or hot reset. "Started" below means that the TLP's header has been taken by its TX before that cycle, or that the egress had already chosen it as the next TLP of its TX. On a TX with nothing on its port, a chosen TLP's header is presented two cycles after the choice, so it can start as late as the cycle after the event is acted on. A TLP has begun once its header is presented on the port (``tvalid`` high), whether or not ``tready`` has taken it. A TLP that has begun is always finished. Behind it, on each TX, at most one TLP not yet begun is still sent after the event while ``tready`` is high, and at most two while TX holds ``tready`` low, because one header can wait in the TX register slice behind the TLP on the port and the egress has already chosen the next (none on a failed side's TX after a link down or hot reset, where the TLP on the port is cut too). Several events of one side in one cycle count as the one with the lowest code. Side X is then the failed side and side Y the live side. Events of both sides in one cycle fail both, and side A's is recorded first. An event while the bridge is already contained is handled the same way and keeps the bridge contained.
@@ -759,6 +759,8 @@ Requests behind an Initiate Function Level Reset are the TLPs taken on RX X afte
 Another event of side X (a link down, hot reset, FLR or egress stall) before one of these completions has started drops it with the rest.
 
 On an egress stall of side X, TX X finishes the TLP on its port. If the beat on the port is the last of its TLP, or TX X presents no beat, the TLP chosen to follow it is sent too, because its header has already entered the egress's output register. Every other TLP at side X's egress is dropped, including one chosen to follow a TLP whose middle beat is on the port. A posted write dropped this way is counted in ``CONT_DROPPED``, and completions, local completions, error messages and MSI-X writes are dropped as for any failed side. A read piece dropped this way keeps its tag until its timeout, counted from the event, and its quarantine have ended. TX X presents no other TLP until side X's function reset has ended.
+
+The wait of an egress stall is counted from the later of the last TLP header taken by TX X and the cycle in which a TLP began to wait at side X's egress while none waited there before. A TLP waits there from the cycle it can be chosen for TX X until its header is taken, and a peer write toward side X waits there until it is applied. The wait does not begin while side X is in function reset or ``STALL_TIMEOUT`` is 0. A link that has been idle is therefore not reported on its first TLP, and a TLP held on the port in the middle of its beats, with nothing waiting behind it, raises no event. A TLP that reaches the egress later starts the wait.
 
 The stall condition of side X is re-armed only after TX X takes a TLP header again, or after side X's link goes down. The end of the function reset that the stall started does not re-arm it, so a partner that stays stalled raises one event and not one after each function reset.
 
