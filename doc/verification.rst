@@ -896,6 +896,24 @@ Side Y has a Max_Payload_Size of 128 bytes and side X one of 256, so the bridge 
    * - ``test_split_drop_behind_kept_part_flr_b``
      - FLR of B, writes from B toward A
 
+Writes dropped behind writes kept on a stalled or failed TX (``test_egr_drop.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests repeat, with their own stimulus, cases of the two sections above, so the same rules are reached from two testbench classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_split_write_dropped_behind_kept_second_part``
+     - side B at Max_Payload_Size 128 with one posted header credit at a time, a 46-DW and a 38-DW write from A, then a hot reset, link down and FLR of A in turn: the kept second part leaves, the later write is dropped and counted, and the first write after re-arm carries its own payload
+   * - ``test_stall_with_header_on_port_and_write_chosen_behind``
+     - an egress stall of B with a write header held on TX B and a one-beat write chosen behind it: every bound property holds, the held write completes once the partner resumes and the other three writes are counted
+   * - ``test_stall_with_full_queue_behind_writes_kept_on_tx``
+     - three stall rounds of B with the P queue toward B full at the event (last beat of a 256-byte write held with a write chosen behind it, the same with one-beat writes, and a write header held on the port): RX A takes 300 one-DW writes and a BAR0 read while TX B stays held, then the kept writes are sent and ``CONT_DROPPED`` matches
+
 Containment hunt (``test_cont_hunt.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
