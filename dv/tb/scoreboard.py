@@ -3,7 +3,7 @@ from collections import Counter, deque
 
 from cocotbext.pcie.core.tlp import CplStatus, TlpType
 
-from .model import LOCKED_READS, MEMORY_READS, MEMORY_WRITES
+from .model import COMPLETION_TYPES, LOCKED_READS, MEMORY_READS, MEMORY_WRITES
 from .tlp_stream import apply_care, header_dwords_to_bytes, tlp_diff, TnbTlp
 
 SEARCH_DEPTH = 64
@@ -100,6 +100,7 @@ class Scoreboard:
         self.reads = {"A": {}, "B": {}}  # per source side, (requester, tag) -> ReadRecord of the latest read
         self.open_reads = set()
         self.reused = []  # held pieces whose tag was taken again before their answer was seen
+        self.in_flight = {"A": None, "B": None}  # (cycle, header DWs) of the TLP whose header each TX took last
         self.flush_containment()
 
     def error(self, text):
@@ -158,6 +159,7 @@ class Scoreboard:
     # OBSERVATIONS
     def observe(self, name, tlp, cycle):
         kind = (tlp.fmt, tlp.type)
+        self.in_flight[name] = None
         self.note_start(name, cycle, getattr(tlp, "offered", cycle))
         if tlp.is_message():
             self.observe_message(name, tlp, cycle)
@@ -339,13 +341,7 @@ class Scoreboard:
 
     def answer_progress(self, name, read, expected, offered, cycle):
         if read.answer_started is None:
-            read.answer_started = offered
-            for piece in read.pieces:
-                for reuse in piece.reissued:
-                    if reuse < offered:
-                        self.error(f"TX {read.destination}: tag {piece.tag} of {piece.summary()} taken again in "
-                                   f"cycle {reuse}, before the answer started on TX {name} in cycle {offered}")
-                piece.reissued = []
+            self.answer_start(name, read, offered)
             if expected.after_writes is not None and self.posted_seen[name] < expected.after_writes:
                 self.error(f"TX {name} cycle {cycle}: answer to {read.summary()} passed a posted write received "
                            f"before its last far completion ({self.posted_seen[name]} of {expected.after_writes} "
@@ -353,6 +349,17 @@ class Scoreboard:
         if expected.last:
             read.answer_done = offered
             self.model.answer_sent(read)
+
+    def answer_start(self, name, read, cycle):
+        """The first completion of the answer to read started on TX name in cycle, which frees the tag of its first
+        piece, so a reuse of a piece's tag before that cycle is an error."""
+        read.answer_started = cycle
+        for piece in read.pieces:
+            for reuse in piece.reissued:
+                if reuse < cycle:
+                    self.error(f"TX {read.destination}: tag {piece.tag} of {piece.summary()} taken again in "
+                               f"cycle {reuse}, before the answer started on TX {name} in cycle {cycle}")
+            piece.reissued = []
 
     def observe_message(self, name, tlp, cycle):
         code = tlp.message_code
@@ -382,6 +389,7 @@ class Scoreboard:
     def header_taken(self, name, dwords):
         """TX name took a header beat. A posted write other than an MSI-X write has started, so the peer writes
         behind it are applied now (interface specification, Doorbells, scratchpads and MSI-X)."""
+        self.in_flight[name] = (self.model.now, list(dwords))
         size = 4 if dwords[0] >> 29 & 1 else 3
         try:
             header = TnbTlp.unpack_header(header_dwords_to_bytes(dwords[:size]))
@@ -639,9 +647,26 @@ class Scoreboard:
         return True
 
     def tx_cut(self, name, dwords):
-        """A TLP cut short on the TX of a side whose link went down."""
+        """A TLP cut short on the TX of a side whose link went down or that entered hot reset. Its header was taken,
+        so a completion cut this way has started its read's answer (interface specification, Reads through a
+        window, Pieces), and the tag of the read's first piece may be taken again from the cycle TX took that
+        header."""
+        taken = self.in_flight[name]
+        self.in_flight[name] = None
         if dwords and (dwords[0] >> 24) & 0xDF == 0x40:
             self.tx_cuts[name] += 1
+        if not dwords or ((dwords[0] >> 29) & 0x7, (dwords[0] >> 24) & 0x1F) not in COMPLETION_TYPES:
+            return
+        try:
+            header = TnbTlp.unpack_header(header_dwords_to_bytes(dwords[:3]))
+        except Exception:  # a header the Tlp class cannot parse answers no read
+            return
+        record = self.reads[name].get((int(header.requester_id), header.tag))
+        if record is None or record.closed or record.read.answer_started is not None:
+            return
+        # A header taken while the link was already down reaches here without a header_taken call.
+        cycle = taken[0] if taken is not None and taken[1][:3] == list(dwords[:3]) else self.model.now
+        self.answer_start(name, record.read, cycle)
 
     def settle(self):
         """Everything from before the events has arrived or never will: drop the rest and adopt the far memories."""

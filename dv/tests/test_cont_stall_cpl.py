@@ -290,26 +290,9 @@ class AnswerStall:
         else:
             self.env.fail({self.env.b: EVENT_LINK_DOWN})
             self.boundary = self.env.cycle + 1 + EVENT_LATENCY
-            if self.hold in ("middle", "last"):
-                self.answer_cut()
         await check_record(self.env.a, self.code, "B", self.what)
         await self.env.wait_for(self.interrupts, 4_000, f"{self.what}: MSI-X on TX A")
         self.check_interrupts()
-
-    def answer_cut(self):
-        """The link down cuts the first answer, whose header TX B took before the event. The scoreboard marks an
-        answer as started only when it has seen it whole, so it is marked here, and the tag of the read's piece
-        may be taken again from the cycle of that header on."""
-        read = self.reads[0]
-        key = (int(read.handle.request.requester_id), read.tag)
-        record = self.env.scoreboard.reads["B"].get(key)
-        assert record is not None, f"{self.what}: the scoreboard holds no record of the first read"
-        record.read.answer_started = self.header_cycle
-        for piece in record.read.pieces:
-            early = [cycle for cycle in piece.reissued if cycle < self.header_cycle]
-            assert not early, f"{self.what}: tag {piece.tag} of the first read taken again in cycle {early[0]}, " \
-                              f"before its answer's header was taken on TX B in cycle {self.header_cycle}"
-            piece.reissued = []
 
     async def stall_event(self):
         """The stall event comes more than STALL_TIMEOUT after the last header on TX B, and at most 1 us more after
