@@ -2,9 +2,11 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import CplStatus
 
+from tb.controller import DEFAULT_CREDITS
 from tb.memory import Answer
 from tb.model import (
-    EVENT_LINK_DOWN, EVENT_STALL, REG_CNT_UNEXP_CPL, REG_CONT_DROPPED, REG_CONT_STATUS, REG_ERR_CAUSE, REG_ID,
+    EVENT_LINK_DOWN, EVENT_STALL, REG_CNT_UNEXP_CPL, REG_CONT_CAUSE, REG_CONT_DROPPED, REG_CONT_STATUS, REG_ERR_CAUSE,
+    REG_ID,
     REG_STALL_TIMEOUT, STATUS_CONTAINED, STATUS_FLUSHED, split_read,
 )
 from tb.msg_model import EVENT_VECTOR_RESET, REG_SPAD
@@ -13,7 +15,6 @@ from test_cont import (
     PAGE, PLACES, after_rearm_traffic, answer_kind, bar0, check_dropped, check_record, clear_record, place_offset,
     reenumerate, segment_base, set_all_ones, start, with_context,
 )
-from test_cont_events import poll_contained
 from test_msg import Vectors, msix_control, posted_write_tlp
 
 CYCLES_PER_US = 575
@@ -25,7 +26,14 @@ PROBE_LIMIT = 2_000  # host A's TLPs sent while contained, and the BAR0 read beh
 ORPHAN_LIMIT = 8_000  # the far completions for host B's orphaned pieces
 FLUSH_LIMIT = 2_000
 LATE_LIMIT = 10 * CYCLES_PER_US  # polls for a stall event that missed its window
-POLL_SLACK = 60  # poll spacing and the RX and decode cycles of a BAR0 read
+POLL_GAP = 8  # cycles between a CONT_STATUS poll's answer and the next poll
+POLL_SLACK = 40  # poll spacing and the RX and decode cycles of a BAR0 read
+# The specification bounds no path from a far completion to the answer it completes, so this bound comes from the
+# ports. test_answer_path_unstalled measured 20 to 26 cycles from RX A taking the last beat of the far completion
+# that completes a read of host B to the first completion of the bridge's answer being presented on an idle TX B,
+# and checks every sample against this value, which adds 6 cycles for loads it did not try. The answer can be
+# chosen no later than it is presented, so a stall wait begun by it starts within this many cycles of that beat.
+ANSWER_PATH = 32
 RESUME_CYCLES = 300
 TAG_PROBE_READS = 32
 TAG_PROBE_BYTES = 2_048  # four pieces each, so the probe needs all 128 tags of direction BA
@@ -43,8 +51,13 @@ FULL_SIZES = {
     "light": (4, 12, 64, 100, 128),
     "late": (64,),
     "pages": (PAGE,),
+    "spaced": (64,),
 }
 FAR_LATENCY = {"mixed": (40, 200), "light": (20, 80), "late": (700, 700), "pages": (20, 60)}
+# With spaced, the answers toward B reach B's egress one at a time, the first about 1,000 cycles after TX B took
+# the last header and one more every 300 cycles
+SPACED_FIRST = 1_000
+SPACED_GAP = 300
 ANSWER_BEATS = 5  # one 256-byte completion toward B, header and four payload beats
 
 
@@ -120,6 +133,24 @@ class PlannedRead:
         tlp = self.handle.request
         return len(split_read(tlp.address, tlp.length, tlp.first_be, tlp.last_be, FAR_MRRS))
 
+    def completed_at(self, far, mark):
+        """Cycle in which RX A took the last beat of the far completion that completed the read's last piece, or
+        None while a piece has not completed. The bridge's answer can be chosen for TX B no earlier."""
+        served = [request for request in far.requests[mark:] if self.low <= request.tlp.address < self.high]
+        if len(served) < self.pieces or any(request.finished is None for request in served):
+            return None
+        ends = [getattr(request.sent[-1][1], "rx_end", None) for request in served]
+        return None if None in ends else max(ends)
+
+
+async def poll_status(env, until, seen):
+    """CONT_STATUS reads from host A until cycle until, each kept as (issued, answered, contained)."""
+    while env.cycle < until:
+        issued = env.cycle
+        status = (await bar0(env.a, REG_CONT_STATUS))[0]
+        seen.append((issued, env.cycle, bool(status & STATUS_CONTAINED)))
+        await env.cycles(POLL_GAP)
+
 
 class AnswerStall:
     """Host B has up to 32 reads outstanding toward A, one for each grant it holds, and side A's far completer
@@ -142,7 +173,7 @@ class AnswerStall:
         self.reads = []
         self.after_event = False
         self.header_cycle = None
-        self.waiting_from = None
+        self.offered = None
         self.boundary = None
         self.mark_b = None
         self.mark_a = None
@@ -183,7 +214,10 @@ class AnswerStall:
             if self.hold == "single":
                 return Answer(latency=(4, 6), status=CplStatus.UR)
             return Answer(latency=(4, 6), split=0)
-        latency = FAR_LATENCY[self.load]
+        if self.load == "spaced":
+            latency = SPACED_FIRST + SPACED_GAP * (read.number - 1)
+        else:
+            latency = FAR_LATENCY[self.load]
         if read.group == "full":
             return Answer(latency=latency, split=0 if self.load == "pages" else rng.choice((64, 128, 0)))
         parts = len(far.completion_for(tlp, Answer(split=64)))
@@ -234,13 +268,13 @@ class AnswerStall:
             await stopper
             await env.cycles(1)
             self.header_cycle = ctrl.tx_start
-            self.waiting_from = ctrl.tx_start
             header = ctrl.tx_beats[0][0]
         else:
             bus = ctrl.tx_bus
             await env.wait_for(lambda: bus.tvalid.value.binstr == "1" and env.cycle > self.sent_cycle + 2, 2_000,
                                f"{self.what}: first answer on TX B")
-            self.waiting_from = env.cycle
+            await env.cycles(1)
+            self.offered = ctrl.tx_offered
             header = bus.tdata.value.integer
         if self.code == EVENT_STALL:
             env.model.cont.pending = True
@@ -265,10 +299,12 @@ class AnswerStall:
                     return False
             return all(job.held for job in far.jobs) and env.a.ctrl.rx_idle()
 
-        try:
-            await env.wait_for(settled, self.settle_limit(), f"{self.what}: far completions before the event")
-        except AssertionError as error:
-            raise AssertionError(f"{error}; {self.watch.describe()}") from error
+        begin = env.cycle
+        while not settled():
+            if env.cycle >= self.settle_by(begin):
+                raise AssertionError(f"{self.what}: far completions before the event not seen within "
+                                     f"{env.cycle - begin} cycles{env.first_errors()}; {self.watch.describe()}")
+            await env.cycles(1)
         if self.code == EVENT_STALL:
             far.pause()
             await env.wait_for(env.a.ctrl.rx_idle, 200, f"{self.what}: RX A idle before the event window")
@@ -277,11 +313,31 @@ class AnswerStall:
         env.log.info("%s: %d far completions taken on RX A while TX B was held, %d pieces held at the completer, "
                      "longest RX A wait %d cycles", self.what, sent, held, self.watch.longest)
 
-    def settle_limit(self):
+    def settle_by(self, begin):
+        """Last cycle for the far completions before the event, 150 cycles ahead of the earliest stall event."""
         if self.code != EVENT_STALL:
-            return 4_000
-        earliest = self.header_cycle + self.microseconds * CYCLES_PER_US
-        return max(1, earliest - 150 - self.env.cycle)
+            return begin + 4_000
+        bounds = self.wait_bounds()
+        start = bounds[0] if bounds is not None else max(self.header_cycle, self.env.cycle)
+        return start + self.microseconds * CYCLES_PER_US - 150
+
+    def wait_bounds(self):
+        """(low, high) cycles between which the stall wait of B began, or None while nothing waits at B's egress.
+        The wait begins at the later of the last header TX B took and the first answer that can be chosen behind
+        it: the first answer itself while its header waits on the port, and otherwise an answer to another read.
+        Such an answer can be chosen no earlier than RX A took the far completion that completed its read, and no
+        later than ANSWER_PATH cycles after that or, for the first answer, than the cycle it was presented."""
+        waiting = self.hold in ("header", "single")
+        reads = self.reads if waiting else self.reads[1:]
+        done = [cycle for cycle in (read.completed_at(self.env.a.mem, self.far_mark) for read in reads)
+                if cycle is not None]
+        if not done:
+            return None
+        low = min(done)
+        high = low + ANSWER_PATH
+        if waiting:
+            high = min(high, self.offered)
+        return max(self.header_cycle, low), max(self.header_cycle, high)
 
     # EVENT
     async def event(self):
@@ -295,16 +351,21 @@ class AnswerStall:
         self.check_interrupts()
 
     async def stall_event(self):
-        """The stall event comes more than STALL_TIMEOUT after the last header on TX B, and at most 1 us more after
-        the first answer began to wait there. The model takes it at the earliest cycle, and nothing moves on RX A
-        or RX B while it may come."""
+        """The stall event comes more than STALL_TIMEOUT after the wait of B began and at most 1 us more, where the
+        wait begins at the later of the last header on TX B and the first answer waiting at B's egress. The model
+        takes it at the earliest cycle, and nothing moves on RX A or RX B while it may come."""
         env = self.env
         period = self.microseconds * CYCLES_PER_US
-        earliest = self.header_cycle + period
-        latest = max(earliest, self.waiting_from + period) + CYCLES_PER_US
+        bounds = self.wait_bounds()
+        assert bounds is not None, f"{self.what}: no answer can wait at B's egress before the event window"
+        start_low, start_high = bounds
+        earliest = start_low + period
+        latest = start_high + period + CYCLES_PER_US
         assert env.cycle < earliest - 100, f"{self.what}: ready for the event in cycle {env.cycle}, earliest {earliest}"
+        if self.load == "spaced":
+            self.check_spacing()
         seen = []
-        poller = cocotb.start_soon(poll_contained(env, env.a, latest + 400, seen))
+        poller = cocotb.start_soon(poll_status(env, latest + 400, seen))
         await env.cycles(earliest - env.cycle)
         beat, follow = env.held_port(env.b)
         assert beat == self.hold, f"{self.what}: TX B holds a {beat} beat at cycle {earliest}"
@@ -329,22 +390,38 @@ class AnswerStall:
             await env.cycles(40)
         arrivals = [cycle for cycle, tlp in env.a.ctrl.rx_log if tlp is not None and tlp.is_completion()]
         arrived = max(arrivals, default=None)
-        env.log.info("%s: last header on TX B in cycle %d, answer waiting from cycle %d, last far completion taken "
-                     "on RX A in cycle %s, event window %d to %d, first poll showing it sent in cycle %s", self.what,
-                     self.header_cycle, self.waiting_from, arrived, earliest, latest, first)
+        env.log.info("%s: last header on TX B in cycle %d, wait begun in cycles %d to %d, last far completion "
+                     "taken on RX A in cycle %s, event window %d to %d, first poll showing it sent in cycle %s",
+                     self.what, self.header_cycle, start_low, start_high, arrived, earliest, latest, first)
         assert first is not None, f"{self.what}: no containment by cycle {env.cycle} while TX B was held"
         # A stall event out of its window is reported at the end, so that the rest of the round still runs. The
         # model has taken it in the window, so the polls that disagree are scoreboard errors too.
         early = [answered for _, answered, contained in seen if contained and answered < earliest]
         missed = [issued for issued, _, contained in seen if not contained and issued > latest]
         if early:
-            self.problems.append(f"stall event seen by cycle {early[0]}, before cycle {earliest}")
+            self.problems.append(
+                f"stall event seen by cycle {early[0]}, before cycle {earliest}, where the wait of B began in cycle "
+                f"{start_low} at the earliest (last header on TX B in cycle {self.header_cycle})")
         if missed or first[0] > latest + POLL_SLACK:
             self.problems.append(
                 f"stall event after its window: a poll sent in cycle {max(missed + [latest])} found the bridge "
                 f"not contained and the first that found it contained was sent in cycle {first[0]}, where the last "
-                f"header on TX B was taken in cycle {self.header_cycle} and STALL_TIMEOUT is {self.microseconds} us, "
-                f"so the window ends in cycle {latest}. The last far completion was taken on RX A in cycle {arrived}")
+                f"header on TX B was taken in cycle {self.header_cycle}, the wait of B began by cycle {start_high} "
+                f"and STALL_TIMEOUT is {self.microseconds} us, so the window ends in cycle {latest}. The last far "
+                f"completion was taken on RX A in cycle {arrived}")
+
+    def check_spacing(self):
+        """The spaced answers must complete one at a time after the last header on TX B, the last so late that a
+        wait counted from it would end after the window of the first."""
+        far = self.env.a.mem
+        done = sorted(read.completed_at(far, self.far_mark) for read in self.reads[1:])
+        gaps = [later - earlier for earlier, later in zip(done, done[1:])]
+        assert done[0] > self.header_cycle and min(gaps) >= SPACED_GAP // 2, \
+            f"{self.what}: answers toward B completed on RX A in cycles {done} after the last header on TX B in " \
+            f"cycle {self.header_cycle}, expected one every {SPACED_GAP} cycles after it"
+        assert done[-1] - done[0] > ANSWER_PATH + CYCLES_PER_US, \
+            f"{self.what}: the last spaced answer completed {done[-1] - done[0]} cycles after the first, too soon " \
+            f"to tell a wait counted from the last"
 
     def interrupts(self):
         return self.events_view.seen(self.events_mark)
@@ -530,6 +607,140 @@ class AnswerStall:
         assert not self.problems, f"{self.what}: " + "; ".join(self.problems)
 
 
+# ANSWER PATH WITH TX B FREE
+class PathProbe:
+    """Host B's reads answered by side A's far completer while TX B takes every beat. For each read whose first
+    answer completion found TX B idle, a sample is the cycles from RX A taking the last beat of the far completion
+    that completed the read to that completion being presented on TX B."""
+
+    def __init__(self, env):
+        self.env = env
+        self.samples = []  # (cycles, load, size, status)
+
+    async def round(self, load, count, errors=False, serial=False):
+        env = self.env
+        far = env.a.mem
+        rng = env.rng
+        far_mark = len(far.requests)
+        tx_mark = len(env.b.ctrl.tx_log)
+        reads = []
+        for number in range(count):
+            size = rng.choice(FULL_SIZES[load])
+            start = 0 if size == PAGE else rng.randrange((PAGE - size) // 4 + 1) * 4
+            reads.append(PlannedRead(env, number, rng.choice(PLACES), start, size, "full"))
+        # a UR answer only for reads of one piece, so the far completion that ends the read is known
+        failing = {read.number for read in reads
+                   if errors and read.low // FAR_MRRS == (read.high - 1) // FAR_MRRS and rng.random() < 0.4}
+
+        def policy(tlp):
+            read = next((read for read in reads if read.low <= tlp.address < read.high), None)
+            if read is None:
+                return None
+            if read.number in failing:
+                return Answer(latency=FAR_LATENCY[load], status=CplStatus.UR)
+            return Answer(latency=FAR_LATENCY[load], split=0 if load == "pages" else rng.choice((64, 128, 0)))
+
+        far.policy = policy
+        for read in reads:
+            read.send(env.b.host)
+            if serial:
+                await env.wait_for(lambda: read.handle.finished, 4_000, f"path probe: {load} read {read.number}")
+        await env.wait_for(lambda: all(read.handle.finished for read in reads), 20_000, f"path probe: {load} reads")
+        far.policy = None
+        await env.quiesce()
+
+        spans = []
+        for cycle, tlp in env.b.ctrl.tx_log[tx_mark:]:
+            beats = 1 + ((tlp.length + 15) // 16 if tlp.has_data() else 0)
+            spans.append((tlp.offered, cycle + beats - 1, tlp))
+        for read in reads:
+            done = read.completed_at(far, far_mark)
+            assert done is not None, f"path probe: {load} read {read.number} answered without its far completions"
+            first = next(span for span in spans if span[2] is read.handle.completions[0])
+            offered = first[0]
+            busy = any(span is not first and span[0] <= offered - 1 and span[1] >= done - 2 for span in spans)
+            if not busy:
+                status = "UR" if read.handle.status == CplStatus.UR else answer_kind(read.handle)
+                self.samples.append((offered - done, load, read.size, status))
+
+
+# IDLE LINK, ONE WRITE WAITING FOR CREDIT
+class IdleCreditWait:
+    """TX B has taken no header for longer than STALL_TIMEOUT plus 1 us when one window write from host A toward
+    B arrives while B's partner advertises no posted header credit. The credit comes back hold cycles after it
+    was withdrawn, fewer than STALL_TIMEOUT, so the write waits at B's egress for less than the timeout."""
+
+    def __init__(self, env, microseconds, hold):
+        self.env = env
+        self.microseconds = microseconds
+        self.hold = hold
+        self.seen = []
+        self.watch_until = None
+        self.what = f"idle TX B then one write waiting {hold} cycles for posted credit"
+
+    async def run(self):
+        env = self.env
+        ctrl = env.b.ctrl
+        period = self.microseconds * CYCLES_PER_US
+        vectors = Vectors(env.a)
+        await vectors.program(EVENT_VECTOR_RESET)
+        await msix_control(env.a)
+        await env.b.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
+        ctrl.tx_pause(0)
+        await env.quiesce()
+        events_mark = vectors.mark()
+
+        # idle link
+        idle_from = max(cycle for cycle, _ in ctrl.tx_log)
+        await env.wait_for(lambda: env.cycle > idle_from + period + CYCLES_PER_US + 100 and not ctrl.returns,
+                           2 * period + 2 * CYCLES_PER_US, f"{self.what}: TX B idle")
+        tx_mark = len(ctrl.tx_log)
+        assert max(cycle for cycle, _ in ctrl.tx_log) == idle_from, f"{self.what}: TX B took a header while idle"
+
+        # credit withheld
+        self.watch_until = env.cycle + 4 * period
+        poller = cocotb.start_soon(self.poll_while())
+        ctrl.set_credits(ph=0)
+        withheld = env.cycle
+        data = bytes(env.rng.getrandbits(8) for _ in range(64))
+        write = env.a.host.window_write(0, place_offset((0, 2), PROBE_BASE), data)
+        await env.wait_for(lambda: getattr(write, "rx_end", None) is not None, 400, f"{self.what}: write on RX A")
+        taken = write.rx_end
+        await env.cycles(withheld + self.hold - env.cycle)
+        assert len(ctrl.tx_log) == tx_mark and not ctrl.tx_beats, \
+            f"{self.what}: TX B took a TLP without posted header credit"
+        ctrl.set_credits(ph=DEFAULT_CREDITS["ph"])
+        await env.wait_for(lambda: len(ctrl.tx_log) > tx_mark, 200, f"{self.what}: the write on TX B")
+        header = ctrl.tx_log[tx_mark][0]
+        assert header - taken < period, \
+            f"{self.what}: RX A took the write in cycle {taken} and TX B its header in cycle {header}, a wait of " \
+            f"STALL_TIMEOUT or more"
+
+        # no event
+        self.watch_until = header + period + CYCLES_PER_US + 200
+        await poller
+        contained = [issued for issued, _, status in self.seen if status]
+        env.log.info("%s: TX B idle from cycle %d, write taken on RX A in cycle %d and on TX B in cycle %d, %d polls "
+                     "to cycle %d", self.what, idle_from, taken, header, len(self.seen), env.cycle)
+        assert not contained, \
+            f"{self.what}: CONT_STATUS contained in the poll sent in cycle {contained[0]}, with TX B idle from cycle " \
+            f"{idle_from}, the write taken on RX A in cycle {taken} and on TX B in cycle {header}"
+        cause = (await bar0(env.a, REG_CONT_CAUSE))[0]
+        assert cause == 0, f"{self.what}: CONT_CAUSE {cause:#x}, expected no event"
+        seen = vectors.seen(events_mark)
+        assert not seen, f"{self.what}: MSI-X writes {seen} on TX A, expected none"
+        await env.quiesce()
+        env.check()
+
+    async def poll_while(self):
+        env = self.env
+        while env.cycle < self.watch_until:
+            issued = env.cycle
+            status = (await bar0(env.a, REG_CONT_STATUS))[0]
+            self.seen.append((issued, env.cycle, bool(status & STATUS_CONTAINED)))
+            await env.cycles(POLL_GAP)
+
+
 async def answer_round(env, hold, code, **options):
     await AnswerStall(env, hold, code, **options).run()
 
@@ -591,8 +802,9 @@ async def test_stall_with_page_answers_queued_toward_b(dut):
 async def test_stall_timer_with_one_answer_reaching_egress_late(dut):
     """TX B stops with the middle beat of host B's first answer on its port, and host B's only other read is
     answered by side A's completer 700 cycles after its piece, so that answer reaches B's egress about 1.2 us after
-    TX B took its last header. No header is taken by TX B after that one, so the stall event must come within
-    STALL_TIMEOUT of 2 us plus 1 us of it, and the round then goes on as the other stalls."""
+    TX B took its last header. Nothing waits at B's egress before it, so the stall event must come more than
+    STALL_TIMEOUT of 2 us and at most 3 us and ANSWER_PATH after RX A took that far completion, and the round then
+    goes on as the other stalls."""
     env = await start(dut, "answer_stall_late_flint", watchdog=300_000)
     await answer_round(env, "middle", EVENT_STALL, full=1, held=0, load="late")
 
@@ -606,3 +818,55 @@ async def test_link_down_with_answers_held_toward_b(dut):
     env = await start(dut, "answer_link_down_quartz", watchdog=400_000)
     for hold in ("middle", "last", "header"):
         await answer_round(env, hold, EVENT_LINK_DOWN)
+
+
+@cocotb.test()
+@with_context
+async def test_stall_timer_counts_from_first_of_spaced_answers(dut):
+    """TX B stops with the middle beat of host B's first answer on its port and nothing waiting behind it. The
+    answers to five more reads then reach B's egress one at a time, the first about 1,000 cycles after TX B took
+    its last header and one more every 300 cycles. With STALL_TIMEOUT of 3 us the stall event must come within
+    3 us plus 1 us and ANSWER_PATH of the first of them, so the later answers do not postpone it, and not before
+    3 us after the first, and the round then goes on as the other stalls."""
+    env = await start(dut, "answer_stall_spaced_onyx", watchdog=300_000)
+    await answer_round(env, "middle", EVENT_STALL, microseconds=3, full=5, held=0, load="spaced")
+
+
+@cocotb.test()
+@with_context
+async def test_idle_link_then_write_waiting_for_credit_raises_no_event(dut):
+    """TX B takes no header for STALL_TIMEOUT of 2 us plus 1 us and more, then host A sends one 64-byte window write
+    toward B while B's partner advertises no posted header credit, and gives it back 900 cycles later. The write
+    waits at B's egress for less than STALL_TIMEOUT, so CONT_STATUS polled from A every few cycles until 2 us plus
+    1 us after TX B took it never reads contained, CONT_CAUSE stays clear and no MSI-X write comes."""
+    env = await start(dut, "idle_credit_wait_opal", watchdog=100_000)
+    await IdleCreditWait(env, microseconds=2, hold=900).run()
+
+
+@cocotb.test()
+@with_context
+async def test_answer_path_unstalled(dut):
+    """Host B's reads are answered by side A's far completer with the loads of the stall tests while TX B takes
+    every beat: in bursts of 24 mixed, 8 page, 24 light and 4 late reads, one read at a time, and with a UR answer
+    for some light reads of one piece. Every answer whose first completion found TX B idle must be presented within ANSWER_PATH cycles of
+    RX A taking the far completion that completed its read, and at least 40 such answers must be seen."""
+    env = await start(dut, "answer_path_pyrite", watchdog=400_000)
+    env.b.ctrl.tx_pause(0)
+    probe = PathProbe(env)
+    await probe.round("mixed", 24)
+    await probe.round("pages", 8)
+    await probe.round("light", 24, errors=True)
+    await probe.round("mixed", 24, serial=True)
+    await probe.round("pages", 4, serial=True)
+    await probe.round("light", 16, errors=True, serial=True)
+    await probe.round("late", 4)
+    samples = probe.samples
+    assert len(samples) >= 40, f"answer path: {len(samples)} answers found TX B idle, expected at least 40"
+    worst = max(samples)
+    statuses = sorted({status for *_, status in samples})
+    env.log.info("answer path: %d samples, %d to %d cycles, answers %s; worst %s", len(samples),
+                 min(samples)[0], worst[0], statuses, worst)
+    over = [sample for sample in samples if sample[0] > ANSWER_PATH]
+    assert not over, f"answer path: {len(over)} answers presented more than ANSWER_PATH ({ANSWER_PATH}) cycles " \
+                     f"after their read completed on RX A, the worst {worst}"
+    env.check()
