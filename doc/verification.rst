@@ -868,6 +868,52 @@ Side B has ``STALL_TIMEOUT`` of 2 us unless a row says otherwise, and nothing el
    * - ``test_stall_with_one_beat_write_header_on_port_and_write_chosen_behind`` (``test_cont_stall_port.py``)
      - the first header-on-port test with a 64-byte write, a header and one payload beat, on the port
 
+Answers held toward a stalled side (``test_cont_stall_cpl.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Host B has up to 32 reads outstanding through its windows toward A, one for each grant it holds, and side A's far completer answers the pieces (side A's Max_Read_Request_Size is 512 bytes). The first read, 256 bytes at the start of a page, is answered at once, a group of reads behind it in full before the event, and the last group only in part, with their other completions held at the completer until after the event. B's partner holds ``tready`` low with a chosen beat of the first answer on TX B, or before that answer is presented, so the answers to the other reads wait at B's egress. Side B has ``STALL_TIMEOUT`` of 2 us unless a row says otherwise and no TX backpressure. Side A has MSI-X enabled with its ``EVENT_VECTOR`` entry programmed.
+
+The wait of the stall is counted from the later of the last header TX B took and the first TLP that waits at B's egress (interface specification, Containment, Events). We bound the start of the wait from the ports. An answer can be chosen no earlier than the cycle in which RX A takes the last beat of the far completion that completes its read. It can be chosen no later than ``ANSWER_PATH`` (32) cycles after that, and an answer whose header waits on the port no later than the cycle it was presented. Behind a middle or last beat the first answer's header has been taken, so only the answers to the other reads can start the wait. The specification gives no figure for the path from a far completion to its answer, so ``test_answer_path_unstalled`` measures it at the ports, and the bound adds 6 cycles to the largest value seen.
+
+The event window runs from ``STALL_TIMEOUT`` after the earliest start of the wait to 1 us after the latest, and the model takes the event at the earliest cycle. The test waits for every far completion due before the event and pauses the completer at least 150 cycles before the window, so nothing is taken on RX A or RX B while the event may come. Each stall test checks:
+
+- the event in its window, by ``CONT_STATUS`` polls from A sent 8 cycles after the previous one is answered (about 22 cycles apart) until 400 cycles past the window. A poll answered before the window that reads contained fails the test, and so does one sent after the window that does not;
+- the beat on TX B at the start and the end of the window is the one the test stopped on, and ``CONT_CAUSE`` holds code 5 for B, with one MSI-X write on TX A;
+- while TX B stays stopped, RX A takes host A's 48 window writes toward B, a scratchpad write and read and a 512-byte window read toward B within 2,000 cycles, and the read gets a CA (all-ones data in all-ones mode);
+- RX A takes the held far completions, which are dropped without a log (``ERR_CAUSE`` and ``CNT_UNEXP_CPL`` of A stay zero), and at most two pieces of host B's reads leave TX A after the event;
+- once the partner resumes, only the answer on the port finishes, and behind a last beat or an untaken one-beat Cpl also the answer chosen to follow it. ``CONT_DROPPED`` reads 48 when the flush has finished;
+- after B is enumerated again and the bridge re-arms, 32 reads of 2 KB from host B held at the completer take 128 distinct tags, so every tag of the orphaned pieces came back, and 20 writes and 6 reads from each host match the model.
+
+The link-down row runs the same rounds and ends them with a link down of B, which cuts the first answer on TX B. The scoreboard counts a completion whose header TX took before such a cut as the start of its read's answer, so the tag of the read's first piece may be taken again from the cycle of that header (interface specification, Reads through a window, Pieces).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - stimulus
+   * - ``test_stall_in_middle_of_answer_toward_b``
+     - the second payload beat of the first answer on the port, 19 reads of 4 to 640 bytes answered in full and 12 reads of 512 bytes to 4 KB held in part
+   * - ``test_stall_on_last_beat_of_answer_with_next_chosen``
+     - the last beat on the port, so the next answer is chosen behind it, with side A in all-ones mode
+   * - ``test_stall_with_answer_header_not_taken``
+     - the first answer's header presented and not taken, so that answer starts the wait itself
+   * - ``test_stall_with_one_beat_answer_not_taken``
+     - ``STALL_TIMEOUT`` of 1 us. Side A answers the first read with UR, so a Cpl of one beat waits on the port, with 10 reads of 4 to 128 bytes answered in full and 8 held
+   * - ``test_stall_with_page_answers_queued_toward_b``
+     - the middle beat, 8 reads of 4 KB answered in full, so 128 completions of 256 bytes wait toward B, and 4 more held, with no RX gaps
+   * - ``test_stall_timer_with_one_answer_reaching_egress_late``
+     - the middle beat and one more read, answered 700 cycles after its piece, so nothing waits at B's egress until about 1.2 us after the last header on TX B
+   * - ``test_stall_timer_counts_from_first_of_spaced_answers``
+     - ``STALL_TIMEOUT`` of 3 us, the middle beat and nothing waiting behind it. Five reads of 64 bytes are answered 1,000 cycles after their pieces and 300 cycles apart, so their answers reach B's egress one at a time. The test checks that they completed on RX A at least 150 cycles apart and the last more than 1 us and ``ANSWER_PATH`` after the first, so an event counted from a later answer would fall after the window
+   * - ``test_link_down_with_answers_held_toward_b``
+     - the middle beat, the last beat and the untaken header, each round ended by a link down of B. The flush finishes while the link is down, and nothing from before the event leaves TX B after the link returns
+
+Two more tests of the module place no stall:
+
+- ``test_idle_link_then_write_waiting_for_credit_raises_no_event``: TX B takes no header for more than ``STALL_TIMEOUT`` (2 us) plus 1 us. B's partner then advertises no posted header credit, host A sends one 64-byte window write toward B, and the credit comes back 900 cycles later. TX B must take the write less than 2 us after RX A took it. ``CONT_STATUS``, polled from A as above until 3 us and 200 cycles after TX B took the write, must never read contained, ``CONT_CAUSE`` must stay clear and no MSI-X write may leave TX A.
+- ``test_answer_path_unstalled`` measures the path behind ``ANSWER_PATH`` with TX B taking every beat. Host B sends bursts of 24 mixed reads, 8 reads of 4 KB, 24 reads of up to 128 bytes (some answered with UR) and 4 reads answered 700 cycles late, and then 24 mixed, 4 page and 16 small reads one at a time. For each answer whose first completion found TX B idle, the cycles from RX A taking the far completion that completed the read to that completion being presented on TX B must be at most ``ANSWER_PATH``, and at least 40 such answers must be seen. The last run (``make test MODULE=test_cont_stall_cpl TESTCASE=test_answer_path_unstalled``) saw 51 answers of 20 to 26 cycles, the UR answers at 20.
+
 A split write dropped behind a kept second part (``test_cont_split_drop.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
