@@ -741,7 +741,7 @@ These are counted over every kind of TLP on that TX, so a TLP from before the ev
 - local completions, error messages and MSI-X writes toward the failed side may not start later, and no beat is taken on a TX whose link is down;
 - ``CONT_DROPPED`` is checked against the writes that went missing since it was last read or cleared: writes received whole and not delivered are counted, and writes cut on RX or TX, or received on the failed side within 64 cycles of the event (possibly still in its receive pipeline, where the function reset discards them uncounted), may be counted.
 
-The egress stall event has no input at the ports. It comes between ``STALL_TIMEOUT`` and ``STALL_TIMEOUT`` plus 1 us after the last header on the stalled TX, so the stall test keeps the live host quiet over that window, applies the event to the model at its start and takes the edge after its end as the boundary.
+The egress stall event has no input at the ports. It comes between ``STALL_TIMEOUT`` and ``STALL_TIMEOUT`` plus 1 us after the last header on the stalled TX when a TLP waits at its egress from that header on, as in the stall tests, so the stall test keeps the live host quiet over that window, applies the event to the model at its start and takes the edge after its end as the boundary.
 
 .. list-table::
    :header-rows: 1
