@@ -244,7 +244,7 @@ The target adds three things to the stock flow, the last two through the flow's 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of ``tnb_rx``, ``tnb_cfg``, ``tnb_xlat`` and ``tnb_cont`` is that of this release. The RTL of ``tnb_egr`` has changed since the commit named (see the README's Known issues). Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of every unit in the table is that of this release. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
@@ -302,15 +302,15 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - yes
      - 0
    * - ``tnb_egr``
-     - dd29156
-     - 36,752
-     - 9,715
-     - 4,822.4
-     - 47.6 %
-     - 134.3
-     - 74.5
-     - 603.2
-     - 13.3
+     - ff9717c
+     - 34,618
+     - 7,509
+     - 4,663.0
+     - 46.1 %
+     - 190.7
+     - 58.5
+     - 620.7
+     - 10.1
      - timed
      - yes
      - 0
@@ -328,10 +328,10 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - yes
      - 0
 
-- ``tnb_rx`` (13,349 cells after synthesis) found 849 endpoints failing hold in clock tree synthesis and 2,898 hold buffers mended them. Detailed routing took 30 minutes and 5.9 GB.
+- ``tnb_rx`` (13,456 cells after synthesis) found 872 endpoints failing hold in clock tree synthesis and 2,963 hold buffers mended them. Detailed routing took 26 minutes and 6.1 GB.
 - ``tnb_xlat`` (11,253 cells after synthesis) found 216 endpoints failing hold in clock tree synthesis and 321 hold buffers mended them. Detailed routing took 45 minutes and 6.7 GB.
 - ``tnb_cfg`` (30,319 cells after synthesis) found 531 endpoints failing hold in clock tree synthesis and 1,126 hold buffers mended them. Detailed routing took 67 minutes and 9.7 GB.
-- ``tnb_egr`` (27,595 cells after synthesis) found 2,945 endpoints failing hold in clock tree synthesis, the worst at -39.5 ps, and 6,347 buffers (10.6 %) mended them. Its worst setup path at WC runs from ``i_fail`` to the MSI-X stage. Detailed routing took 97 minutes and 10.9 GB.
+- ``tnb_egr`` (27,764 cells after synthesis) found 2,393 endpoints failing hold in clock tree synthesis, mended by 3,591 hold buffers, and 459 more after global routing, mended by 457. Detailed routing took 58 minutes and 10.5 GB.
 - ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
 
 ``tnb_msg``, the reduced ``tnb_ord`` and the pieces of ``tnb_npt`` have no layout under the current SDC.
@@ -375,8 +375,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 0
      - yes
    * - ``tnb_egr``
-     - dd29156
-     - 27,595
+     - ff9717c
+     - 27,764
      - 0
      - yes
    * - ``tnb_cont``

@@ -52,7 +52,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,459 of 3,468) and 99.5 % of branches (1,299 of 1,305) over `rtl/`, all 42 cover points hit (commit 54fd56b) | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit fb0ce20, see doc/synthesis.rst) | 691,999 cells with 42 macros, 142,238 µm², worst setup slack +223.9 ps, no failing endpoint, every endpoint constrained | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_xlat`, `tnb_cfg` and `tnb_cont` meet all of them on the current RTL, with hold slack of +12.0 ps or more at BC. `tnb_egr` met them on earlier RTL and has changed since. `tnb_msg`, the reduced `tnb_ord` and the four pieces of the reduced `tnb_npt` have no layout under it (see Known issues) | `make pnr`, `make pnr-report` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr` and `tnb_cont` meet all of them on the current RTL, with hold slack of +10.1 ps or more at BC. `tnb_msg`, the reduced `tnb_ord` and the four pieces of the reduced `tnb_npt` have no layout under it (see Known issues) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | the full netlist of `make synth`, from the RTL of commit fb0ce20, fails: both NP grants stay X after reset through X-pessimism in the count of unclassified grants, whose RTL has changed since (see Known issues). With the reset indications of `tnb_cont` driven, the synthesis netlists of `tnb_rx`, `tnb_cfg` and `tnb_xlat` of the current RTL pass and the `tnb_rx` netlist of the earlier count fails. The synthesis netlists of the reduced `tnb_ord` and `tnb_npt` and of the four pieces of `tnb_npt`, which take no reset indication, pass on the current RTL. `tnb_egr`, `tnb_cont` and `tnb_msg` were last checked, and passed, on the RTL of commit 4afeb6f with their reset inputs held low | `make gate-x-top`, `make gate-x` |
 | the synthesized netlist passes one top-level test | fails on the full netlist of `make synth`: stopped by its wall-clock limit after about 16,700 cycles without finishing enumeration (see Known issues) | `make gate-top` |
 
@@ -98,7 +98,7 @@ make -k lint elab formal mutants test coverage
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
 - `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes that `syn/synth.mk` sets. `tnb_ord` has 32,209 cells after synthesis at its reduced size and is laid out whole. `tnb_npt` has 65,106 even at eight tags, the fewest it takes, so `make pnr` lays it out in four pieces, its submodules `tnb_npt_tags` (8,799 cells), `tnb_npt_buf` (13,560), `tnb_npt_emit` (11,695) and `tnb_npt_emit_data` (29,262, the payload datapath of the emission), each under the limit after synthesis by `make pnr-unit-<piece> PNR_STAGE=synth`. The pieces leave out only its registered idle output and three event gates. Neither the reduced `tnb_ord` nor any piece of `tnb_npt` has been laid out, under any SDC (doc/synthesis.rst, Sizes of the units).
-- Under the current SDC `tnb_rx`, `tnb_xlat`, `tnb_cfg` and `tnb_cont` have been laid out on the current RTL and meet every layout limit. `tnb_egr` met them on the RTL of commit dd29156 and has changed since (the drop and retire of writes behind a held TLP, the stall timer and the report of forwarded-completion flushes), so it has no layout of the current RTL. `tnb_msg`, the reduced `tnb_ord` and the pieces of `tnb_npt` have no layout under this SDC (doc/synthesis.rst, Layout results).
+- Under the current SDC `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr` and `tnb_cont` have been laid out on the current RTL and meet every layout limit. `tnb_msg`, the reduced `tnb_ord` and the pieces of `tnb_npt` have no layout under this SDC (doc/synthesis.rst, Layout results).
 - The port delays of the SDC assume that the clock tree of the whole design is balanced, so that any two flops, in the bridge or in a controller, are clocked at most 60 ps apart at each corner (`port_skew`, the largest spread measured inside one unit, 59.6 ps in `tnb_cfg` at WC), and each port takes half of that skew. The delays refer to the unit's first flop by name. No clock tree of the whole design has been built, so the skew it would reach is not known. The units' own trees differed by up to 181 ps at WC (doc/synthesis.rst, Constraints).
 - `make gate-x-top` fails on the full netlist of `make synth`, made from the RTL of commit fb0ce20: `o_a_np_grant` and `o_b_np_grant` are X from 8 cycles after reset to the end of the check. The source is `unclassified_r[5:3]` of `tnb_rx_grant` on each side. ASAP7 has no flop with a synchronous reset, and synthesis merged the reset into a select on the count's own bits, so the next value under reset reduced to Q and not Q, which is 0 in logic and X in simulation from an X start. The X reached the free counts through the function reset's take-back and then the grant. The count now feeds one adder whose sum the reset gates, and on the current RTL the synthesis netlist of `tnb_rx` keeps every flop of `tnb_rx_grant` known after reset, also with the function reset held through and after the global reset. The full design has not been synthesized again, so `make gate-x-top` has not run on the current RTL. About 4,900 other flops that synthesis gave a reset are still X 60 cycles after reset in the old full netlist, none of them reaching a checked control output.
 - `make gate-x` drives only the reset indications of a unit as `tnb_cont` does after a global reset. The other inputs between units are held at 0, where a neighbouring unit can give another value after reset (`tnb_npt` receives the largest `CPL_TIMEOUT` as `i_timeout_us`), and the function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run. `tnb_egr`, `tnb_cont` and `tnb_msg` have not been checked with the reset indications driven, for want of netlists of the current RTL (doc/synthesis.rst, Gate-level checks).
