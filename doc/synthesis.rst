@@ -113,7 +113,7 @@ The spread within one unit at one corner is 8.0 ps (``tnb_cont`` at BC) to 59.6 
 Results
 -------
 
-All figures in this section were measured by ``make synth`` (the timing by ``make synth-timing`` on its netlist) on the RTL of commit fb0ce20, with the SDC of commit dd29156. The RTL of this release differs from it in one condition of ``tnb_cont``, where a header is recorded only with an event (f14ed53). Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
+All figures in this section were measured on the RTL of commit fee031b, whose RTL is that of this release: the flow's synthesis step as ``make synth`` runs it, then ``make synth-timing`` on its netlist. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
 
 .. list-table::
    :header-rows: 1
@@ -121,19 +121,19 @@ All figures in this section were measured by ``make synth`` (the timing by ``mak
    * - figure
      - value
    * - cells, macros included
-     - 691,999
+     - 694,254
    * - macros
      - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 142,238.0 µm², of which 51,735.4 µm² are macros
+     - 142,558.8 µm², of which 51,735.4 µm² are macros
    * - worst setup slack
-     - 223.9 ps
+     - 258.0 ps
    * - failing endpoints
      - 0
    * - every endpoint constrained with the reset cut lifted
      - yes
-   * - synthesis run time
-     - 7,196 s for the flow's synthesis step, most of it in abc (wall clock on a machine that was also running two layouts and simulations)
+   * - run time
+     - 3,579 s for the flow's synthesis step, nearly all in abc, and 158 s for the timing (wall clock, on a machine that was also running layouts and simulations)
 
 No path fails. The worst path of each unit is listed below, with the start and end from the report. 148 registers came out of synthesis without a name, and the report attributes each to the unit of the worst endpoint it drives.
 
@@ -144,76 +144,76 @@ No path fails. The worst path of each unit is listed below, with the start and e
      - slack (ps)
      - cells
      - start and end
-   * - ``u_npt_ab``
-     - 223.9
-     - 30
-     - ``u_npt_ab.u_tags.release_head_r[0]`` to ``u_npt_ab.u_tags.due_slot_r[251]``
    * - ``u_npt_ba``
-     - 227.8
-     - 30
-     - ``u_rx_a.u_route.o_hdr[72]`` to ``u_npt_ba.u_tags.due_slot_r[439]``
+     - 258.0
+     - 27
+     - ``u_ord_ba.pld_rd_ptr_r[6]`` to ``u_npt_ba.u_tags.armed_r[89]``
+   * - ``u_npt_ab``
+     - 260.5
+     - 27
+     - ``u_ord_ab.pld_rd_ptr_r[5]`` to ``u_npt_ab.u_tags.wheel_r[22]``
    * - ``u_ord_ab``
-     - 336.6
-     - 29
-     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to ``u_ord_ab.u_np_queue.u_ptr.o_rd_ptr[4]``
-   * - ``u_egr_b``
-     - 336.6
-     - 29
-     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to a register without a name
-   * - ``u_ord_ba``
-     - 359.2
-     - 28
-     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to ``u_ord_ba.u_cpl_queue.u_ptr.o_count[6]``
-   * - ``u_cfg_b``
-     - 374.2
+     - 322.3
      - 24
-     - ``u_rx_b.u_output.pipe_valid_r[2]`` to ``u_cfg_b.u_regs.counter_r[0][18]``
+     - ``u_ord_ab.pld_rd_ptr_r[5]`` to ``u_ord_ab.pld_rd_ptr_r[1]``
+   * - ``u_cfg_b``
+     - 346.0
+     - 24
+     - ``u_rx_b.u_output.s4_op_r[2]`` to ``u_cfg_b.u_regs.counter_r[1][17]``
+   * - ``u_ord_ba``
+     - 365.9
+     - 22
+     - ``u_ord_ba.pld_rd_ptr_r[6]`` to ``u_ord_ba.pld_rd_ptr_r[1]``
+   * - ``u_egr_b``
+     - 367.1
+     - 27
+     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to a register without a name
    * - ``u_cfg_a``
-     - 405.0
-     - 29
-     - ``u_cfg_a.o_reg_read_dw[5]`` to ``u_cfg_a.u_cplq.u_cpl_fifo.entry_r[1][34]``
-   * - ``u_msg_b``
-     - 450.6
-     - 27
-     - a register without a name to ``u_msg_b.spad_r[1][169]``
-   * - ``u_egr_a``
-     - 463.0
+     - 399.8
      - 23
-     - a register without a name to ``u_egr_a.u_read.piece_address[12]``
-   * - ``u_rx_a``
-     - 467.1
-     - 27
-     - ``u_cont.link_reset_r[0]`` to ``u_rx_a.u_output.u_grant.np_free_r[5]``
-   * - ``u_rx_b``
-     - 470.8
-     - 25
-     - ``u_rx_b.held_valid_r[0]`` to ``u_rx_b.u_output.u_grant.loc_free_r[5]``
+     - ``u_rx_a.u_output.pipe_last_r[2]`` to ``u_cfg_a.u_regs.counter_r[2][30]``
+   * - ``u_egr_a``
+     - 419.6
+     - 24
+     - ``i_a_link_up`` to ``u_egr_a.u_credit.data_sum_r[10]``
+   * - ``u_msg_b``
+     - 465.4
+     - 22
+     - ``i_b_hot_reset`` to ``u_msg_b.spad_r[2][89]``
    * - ``u_msg_a``
-     - 472.8
-     - 25
-     - a register without a name to ``u_msg_a.spad_r[0][211]``
-   * - ``u_xlat_b``
-     - 572.2
+     - 472.0
+     - 21
+     - ``i_a_link_up`` to ``u_msg_a.spad_r[1][57]``
+   * - ``u_rx_b``
+     - 504.5
      - 26
+     - ``u_cont.link_reset_r[1]`` to ``u_rx_b.u_output.u_grant.loc_free_r[5]``
+   * - ``u_rx_a``
+     - 539.3
+     - 25
+     - ``u_cont.link_reset_r[0]`` to ``u_rx_a.u_output.u_grant.unclassified_r[5]``
+   * - ``u_xlat_b``
+     - 587.8
+     - 25
      - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[0]``
    * - ``u_cont``
-     - 641.7
-     - 21
-     - ``u_cont.drop_r[1]`` to ``u_cont.o_dropped[1]``
+     - 639.4
+     - 23
+     - ``u_cont.drop_r[3]`` to ``u_cont.o_dropped[30]``
    * - ``u_xlat_a``
-     - 646.6
-     - 26
+     - 670.0
+     - 24
      - ``u_rx_a.u_route.s2_dw0[31]`` to ``u_xlat_a.flop_rdata_r[0]``
    * - top-level registers
-     - 843.4
+     - 808.0
      - 19
      - two registers without a name
    * - ``outputs``
-     - 867.3
+     - 860.5
      - 4
-     - ``i_a_hot_reset`` to ``o_a_tx_tvalid``
+     - ``i_b_hot_reset`` to ``o_b_rx_tready``
 
-The worst paths are inside the tag tracker, from the head release to the due slots. The deepest path from an input port runs from ``i_a_fc_pd_limit[0]`` into the data credit sums of ``tnb_egr`` (21 cells, 569.8 ps), and the worst by slack from ``i_a_fc_cpld_limit[0]`` to the same sums (19 cells, 562.1 ps), out of 4,876 endpoints that inputs reach. The early event of ``tnb_cont`` (``o_event_early``) into the grant block of both egress arbiters is not among the worst paths of ``u_egr_a`` or ``u_egr_b``, so it has at least 336.6 ps here.
+The worst paths run from the payload read pointer of ``tnb_ord`` into the tag tracker. The worst and deepest path from an input port runs from ``i_a_link_up`` into the data credit sums of ``tnb_egr`` (24 cells, 419.6 ps of slack), out of 10,572 endpoints that inputs reach. The link-up and reset inputs of the ports reach far into the units because the function reset gates their state. The early event of ``tnb_cont`` (``o_event_early``) into the grant block of both egress arbiters is not among the worst paths of ``u_egr_a`` or ``u_egr_b``, so it has at least 367.1 ps here.
 
 Caveats
 -------
