@@ -597,20 +597,47 @@ With the reset inputs held low, the earlier form of the check passed on the synt
 
 The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle).
 
-``make gate-x-top`` was run on the netlist of ``make synth`` above (RTL of commit fb0ce20). Icarus compiled it in 85 s and simulated it in 102 s. It fails: 8 of the 12 control outputs are checked, and ``o_a_np_grant`` and ``o_b_np_grant`` are X from 8 cycles after reset to the end (244 unknown samples). Every other control output is known, and RX ready rises on both sides.
+``make gate-x-top`` passes on the netlist of ``make synth`` made from the RTL of commit 9929257. It checks 8 of the 12 control outputs, and RX ready and the NP grant rise on both sides. Icarus compiled the netlist in 55 s and simulated it in 62 s.
 
-- The X starts in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side, which the RTL resets. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone, in which the flop's output returns in both polarities (for bit 3 of side A, ``OA21x2 _0683356_`` with ``INVx1 _0683280_`` and ``AO221x1 _0683355_``). Under reset the next value reduces to Q and not Q, which is 0 in logic and stays X in simulation from an X start.
-- During the function reset that follows the global reset, the take-back count adds these bits into the free counts ``np_free_r`` and ``loc_free_r``, and the grant reads them once the function reset ends, 8 cycles after reset.
-- With the six flops forced to 0, or all to 1, during three reset cycles and then released, the check passes and both grants go high. Mixed values were not run.
-- About 4,900 other flops that synthesis gave a reset or clear are still X 60 cycles after reset (for example the read stamps of ``tnb_npt`` and the data credit counts of ``tnb_egr``). None of them reaches a checked control output in this run, and whether each is the same pessimism or data without a reset was not checked.
-
-The count now takes one add in every case. A base (the held requests in a function reset that takes the grants back, the count itself otherwise) and a step feed one adder, and the reset gates its sum, so the next value under reset no longer selects on the count's own bits. The full design has not been synthesized again, so ``make gate-x-top`` has not run on this RTL. On the synthesis netlist of ``tnb_rx`` alone, with ``i_func_reset`` and ``i_link_reset`` held high through reset and for 8 cycles after it, every flop of ``tnb_rx_grant`` is known in the first cycle after reset and 9 and 60 cycles after it. The flops of ``tnb_rx`` that are still X 60 cycles after reset are stage registers (``s0_hdr_r``, ``s1_data_r``, ``s2_op_r`` and others) that the RTL loads without a reset.
+The netlist of commit fb0ce20 failed this check, with ``o_a_np_grant`` and ``o_b_np_grant`` X from 8 cycles after reset to the end (244 unknown samples). The X started in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone in which the flop's output returns in both polarities, and under reset the next value reduced to Q and not Q. That is 0 in logic and stays X in simulation from an X start. The count now feeds one adder whose sum the reset gates, and the netlist of 9929257 keeps both grants known. In the fb0ce20 netlist about 4,900 flops that synthesis gave a reset or clear were still X 60 cycles after reset, none of them reaching a checked output. That count was not repeated on the new netlist.
 
 The unit check drives only the reset indications as at the top. Every other input between units is held at 0, where the neighbouring unit can give another value after reset (``tnb_cfg`` resets ``CPL_TIMEOUT`` to its largest value, which ``tnb_npt`` receives as ``i_timeout_us``), so a unit leaves reset along the path of the top only as far as these inputs allow. The function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run.
 
 ``make gate-top`` runs one cocotb test (``dv/gate/test_gate_top.py``) on the full netlist of ``make synth`` in Icarus. It uses the testbench of ``dv/tb``, which reaches the design through its ports only. Both hosts enumerate their side with configuration writes and reads, program one segment of window 0, send a 64-byte and a 29-byte posted write and read the 64 bytes back, then read the Command and Device Control registers again. The scoreboard checks every TLP against the reference model, and the read data must equal the written data.
 
-``make gate-top`` was run on the netlist of ``make synth`` above with ``GATE_TOP_TIMEOUT=3600``. Icarus compiled it in 73 s. The simulation was stopped by that wall-clock limit after 3,541 s at 29,054 ns, about 16,700 cycles at 8.2 ns of simulated time per second, before the test's own watchdog of 40,000 cycles, and the test fails. It had not finished enumerating either side, where the test passes on the RTL in Verilator (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0`` on commit 8d8526e) in 510 cycles. The configuration reads of the enumeration wait for an NP grant, and ``make gate-x-top`` shows both grants X from the same start, but the run was not traced, so the cause is not shown.
+``dv/gate/gate_trace.py`` logs the cycle of each phase of the test, of every TLP taken on RX or sent on TX, of every run of NP grants and of any X on RX ready, TX valid or the grant. The same lines come from the RTL run (``make run-test_gate_top TESTS=dv/gate SIM_COVERAGE=0``), so the two logs can be compared line by line.
+
+Every flop starts from a random power-up value, as in the RTL run, where Verilator starts from random values (``+verilator+rand+reset+2``). ``dv/gate/flop_init.py`` writes a module that forces the D input of every flop of the netlist to a random bit through the first three clock edges of the reset and then releases it, so the cell models of the platform stay in use. The seed is ``gate_top_rowan`` (``GATE_TOP_SEED``). The macro contents still start X. ``GATE_TOP_INIT=x`` starts every flop from X instead.
+
+The results below are for the netlist of ``make synth`` made from the RTL of commit 9929257. The wall-clock limit was ``GATE_TOP_TIMEOUT=5400``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flops at start
+     - compile
+     - simulation
+     - result
+   * - random (``gate_top_rowan``)
+     - 48 s
+     - 164 s
+     - passed in 511 cycles, with the same trace as the RTL run
+   * - X (``GATE_TOP_INIT=x``)
+     - 56 s
+     - stopped by the wall-clock limit after 5,400 s at 65,652.81 ns (about 37,700 cycles)
+     - failed, TX valid of side A X from cycle 422
+
+On the RTL the test takes 511 cycles. Enumeration ends at cycle 297, the segments are programmed by cycle 301 and the bridge is quiet at 349. Both read answers are in by cycle 411, the configuration reads end at 463 and the bridge is quiet again at 511. The netlist run with random flops gives the same 176 trace lines in the same cycles. Two further runs, outside ``make``, gave the same trace: one with the seed ``gate_top_hazel``, and one from X in which only the 1,536 flops of ``read_held_r`` in the two tag trackers were given random values.
+
+From X the netlist run follows the RTL run up to cycle 421. At cycle 422 ``o_a_tx_tvalid`` is X, where the RTL holds it low and raises it at cycle 423 for the completion of the configuration read of the Command register (tag 24). RX ready of side B follows at cycle 425, TX valid of side B at 428 and RX ready of side A at 431. The completion never leaves, so the test waits in that configuration read until the watchdog or the wall-clock limit ends it. We traced the X back with a VCD of every net of the netlist.
+
+- At cycle 368 the tag tracker of ``u_npt_ab`` opens tag 0 for the read of side A and loads 1 into its count of held pieces (``u_npt_ab.u_tags.u_reads.read_held_r`` of tag 0). Bits 0, 1, 4 and 5 of that count stay X. The next-state logic of each of them is a select on the flop's own output (bit 0 is ``AO21x1`` with the inverted output on one AND and the output itself in the other term), and when the tag is opened both terms give 1. That is 1 in logic and X in simulation from an X start. The RTL gives ``read_held_r`` no reset, because every open loads it.
+- At cycle 406 the last piece of the answer is released. The release compares the count of tag 0 with 1, so the state of tag 0 becomes X at cycle 407, where the RTL frees the tag.
+- The X reaches the descriptor pick at cycle 408, the ordering of completions in ``u_ord_ba`` at 410, the emission of ``u_npt_ab`` from 411, the head of the forwarded completions of ``u_egr_a`` at 419, and the selected TLP and the TX slice of ``u_egr_a`` at 420 and 421.
+
+This is pessimism of the simulation. The runs with random values show that, in this test, the netlist does what the RTL does once its flops hold 0 or 1, but an equivalence check of the netlist against the RTL was not run. From X, 72,110 of the 99,137 flops are still X 60 cycles after reset, and they were not sorted into data and control. The run with values in ``read_held_r`` alone suggests that a reset of ``read_held_r`` in ``tnb_npt_reads`` would let this test pass from X as well, which was not tried.
+
+The netlist of commit fb0ce20 had not finished enumerating either side after about 16,700 cycles, when the wall-clock limit stopped it, and that run was not traced.
 
 Running
 -------
