@@ -597,9 +597,9 @@ With the reset inputs held low, the earlier form of the check passed on the synt
 
 The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle).
 
-``make gate-x-top`` passes on the netlist of ``make synth`` made from the RTL of commit 9929257. It checks 8 of the 12 control outputs, and RX ready and the NP grant rise on both sides. Icarus compiled the netlist in 55 s and simulated it in 62 s.
+``make gate-x-top`` passes on the netlist of ``make synth`` made from the RTL of commit fee031b, that of this release. It checks 8 of the 12 control outputs, and RX ready and the NP grant rise on both sides. Icarus compiled the netlist in 52 s and simulated it in 56 s. It passed in the same way on the netlist of commit 9929257.
 
-The netlist of commit fb0ce20 failed this check, with ``o_a_np_grant`` and ``o_b_np_grant`` X from 8 cycles after reset to the end (244 unknown samples). The X started in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone in which the flop's output returns in both polarities, and under reset the next value reduced to Q and not Q. That is 0 in logic and stays X in simulation from an X start. The count now feeds one adder whose sum the reset gates, and the netlist of 9929257 keeps both grants known. In the fb0ce20 netlist about 4,900 flops that synthesis gave a reset or clear were still X 60 cycles after reset, none of them reaching a checked output. That count was not repeated on the new netlist.
+The netlist of commit fb0ce20 failed this check, with ``o_a_np_grant`` and ``o_b_np_grant`` X from 8 cycles after reset to the end (244 unknown samples). The X started in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone in which the flop's output returns in both polarities, and under reset the next value reduced to Q and not Q. That is 0 in logic and stays X in simulation from an X start. The count now feeds one adder whose sum the reset gates, and the netlists of 9929257 and fee031b keep both grants known. In the fb0ce20 netlist about 4,900 flops that synthesis gave a reset or clear were still X 60 cycles after reset, none of them reaching a checked output. That count was not repeated on the new netlist.
 
 The unit check drives only the reset indications as at the top. Every other input between units is held at 0, where the neighbouring unit can give another value after reset (``tnb_cfg`` resets ``CPL_TIMEOUT`` to its largest value, which ``tnb_npt`` receives as ``i_timeout_us``), so a unit leaves reset along the path of the top only as far as these inputs allow. The function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run.
 
@@ -609,27 +609,40 @@ The unit check drives only the reset indications as at the top. Every other inpu
 
 Every flop starts from a random power-up value, as in the RTL run, where Verilator starts from random values (``+verilator+rand+reset+2``). ``dv/gate/flop_init.py`` writes a module that forces the D input of every flop of the netlist to a random bit through the first three clock edges of the reset and then releases it, so the cell models of the platform stay in use. The seed is ``gate_top_rowan`` (``GATE_TOP_SEED``). The macro contents still start X. ``GATE_TOP_INIT=x`` starts every flop from X instead.
 
-The results below are for the netlist of ``make synth`` made from the RTL of commit 9929257. The wall-clock limit was ``GATE_TOP_TIMEOUT=5400``.
+The results below are for the netlists of ``make synth`` made from the RTL of commits fee031b (this release) and 9929257, with the wall-clock limit (``GATE_TOP_TIMEOUT``) given.
 
 .. list-table::
    :header-rows: 1
 
-   * - flops at start
+   * - netlist
+     - flops at start
      - compile
      - simulation
      - result
-   * - random (``gate_top_rowan``)
+   * - fee031b
+     - random (``gate_top_rowan``)
+     - 49 s
+     - 151 s
+     - passed in 511 cycles, with the same trace as the RTL run of fee031b
+   * - fee031b
+     - X (``GATE_TOP_INIT=x``)
+     - 47 s
+     - stopped by the limit of 420 s
+     - failed, TX valid of side A X from cycle 422
+   * - 9929257
+     - random (``gate_top_rowan``)
      - 48 s
      - 164 s
      - passed in 511 cycles, with the same trace as the RTL run
-   * - X (``GATE_TOP_INIT=x``)
+   * - 9929257
+     - X (``GATE_TOP_INIT=x``)
      - 56 s
-     - stopped by the wall-clock limit after 5,400 s at 65,652.81 ns (about 37,700 cycles)
+     - stopped by the limit of 5,400 s at 65,652.81 ns (about 37,700 cycles)
      - failed, TX valid of side A X from cycle 422
 
 On the RTL the test takes 511 cycles. Enumeration ends at cycle 297, the segments are programmed by cycle 301 and the bridge is quiet at 349. Both read answers are in by cycle 411, the configuration reads end at 463 and the bridge is quiet again at 511. The netlist run with random flops gives the same 176 trace lines in the same cycles. Two further runs, outside ``make``, gave the same trace: one with the seed ``gate_top_hazel``, and one from X in which only the 1,536 flops of ``read_held_r`` in the two tag trackers were given random values.
 
-From X the netlist run follows the RTL run up to cycle 421. At cycle 422 ``o_a_tx_tvalid`` is X, where the RTL holds it low and raises it at cycle 423 for the completion of the configuration read of the Command register (tag 24). RX ready of side B follows at cycle 425, TX valid of side B at 428 and RX ready of side A at 431. The completion never leaves, so the test waits in that configuration read until the watchdog or the wall-clock limit ends it. We traced the X back with a VCD of every net of the netlist.
+The trace below was taken on the netlist of 9929257, and the netlist of fee031b leaves the RTL run in the same cycle with the same signal. From X the netlist run follows the RTL run up to cycle 421. At cycle 422 ``o_a_tx_tvalid`` is X, where the RTL holds it low and raises it at cycle 423 for the completion of the configuration read of the Command register (tag 24). RX ready of side B follows at cycle 425, TX valid of side B at 428 and RX ready of side A at 431. The completion never leaves, so the test waits in that configuration read until the watchdog or the wall-clock limit ends it. We traced the X back with a VCD of every net of the netlist.
 
 - At cycle 368 the tag tracker of ``u_npt_ab`` opens tag 0 for the read of side A and loads 1 into its count of held pieces (``u_npt_ab.u_tags.u_reads.read_held_r`` of tag 0). Bits 0, 1, 4 and 5 of that count stay X. The next-state logic of each of them is a select on the flop's own output (bit 0 is ``AO21x1`` with the inverted output on one AND and the output itself in the other term), and when the tag is opened both terms give 1. That is 1 in logic and X in simulation from an X start. The RTL gives ``read_held_r`` no reset, because every open loads it.
 - At cycle 406 the last piece of the answer is released. The release compares the count of tag 0 with 1, so the state of tag 0 becomes X at cycle 407, where the RTL frees the tag.
