@@ -505,53 +505,53 @@ Gate-level checks
 
 The list is kept in ``dv/gate/x_reset.py``, and a unit missing from it, or a listed input missing from the netlist, fails the check. On ``tnb_cont`` itself the check also compares ``o_a_func_reset``, ``o_b_func_reset``, ``o_a_link_reset`` and ``o_b_link_reset`` with this schedule, and ``o_event``, ``o_event_early``, ``o_fail``, ``o_fail_link``, ``o_fail_stall``, ``o_epoch`` and ``o_contained`` with 0, so a change of its reset latency fails ``make gate-x``.
 
-The results below were measured with ``make gate-x GATE_STAGE=synth`` on the synthesis netlists of the layout runs of commit 4e3e792 (``tnb_rx``) and d1de6ae (``tnb_cfg`` and ``tnb_xlat``, whose RTL is the same in 4e3e792), on a ``tnb_rx`` netlist of the earlier form of the count of unclassified grants (RTL of d1de6ae), and on the netlists of ``make pnr-unit-<module> PNR_STAGE=synth`` of commit d070777 for the reduced ``tnb_ord`` and ``tnb_npt`` and the pieces of ``tnb_npt``. Icarus took at most 5 s to compile and 6 s to simulate a unit.
+The results below were measured with ``make gate-x`` on the netlists of the layout runs listed in Layout results, whose RTL is that of this release (the ``tnb_ord`` run of 9929257 differs from it only in assertions), and for ``tnb_cont`` on the netlist of ``make pnr-unit-tnb_cont PNR_STAGE=synth`` of commit ff9717c. ``GATE_STAGE=synth`` takes the synthesis netlist, and the routed netlist was checked too where the layout had finished. Icarus took at most 3 s to compile and 2 s to simulate a unit.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - RTL
+     - netlist
      - control outputs checked
      - result
    * - ``tnb_rx``
-     - 4e3e792
+     - synthesis and routed
      - 18 of 34
      - passed
-   * - ``tnb_rx``
-     - d1de6ae
-     - 18 of 34
-     - failed, ``o_np_grant`` X from 8 cycles after reset to the end (121 unknown samples)
-   * - ``tnb_cfg``
-     - d1de6ae
-     - 8 of 17
+   * - ``tnb_egr``
+     - synthesis and routed
+     - 25 of 35
      - passed
-   * - ``tnb_xlat``
-     - d1de6ae
-     - 1 of 5
+   * - ``tnb_cont``
+     - synthesis, with 11 outputs compared with the reset schedule
+     - 13 of 18
+     - passed
+   * - ``tnb_msg``
+     - synthesis
+     - 1 of 3
      - passed
    * - ``tnb_ord``, reduced
-     - d070777
+     - synthesis
      - 9 of 14
      - passed
-   * - ``tnb_npt``, reduced
-     - d070777
-     - 11 of 20
-     - passed
    * - ``tnb_npt_tags``
-     - d070777
+     - synthesis
      - 7 of 19
      - passed
    * - ``tnb_npt_buf``
-     - d070777
+     - synthesis
      - 1 of 4
      - passed
    * - ``tnb_npt_emit``
-     - d070777
-     - 10 of 22
+     - synthesis and routed
+     - 10 of 24
+     - passed
+   * - ``tnb_npt_emit_data``
+     - synthesis
+     - 4 of 15
      - passed
 
-The earlier ``tnb_rx`` netlist passes when its reset inputs are held low, and its grant goes X in the same cycle after reset as the grants of the full netlist below. No netlist of ``tnb_egr``, ``tnb_cont`` or ``tnb_msg`` of the current RTL was at hand, so they have not been checked with the reset indications driven, and the comparison of ``tnb_cont`` with the schedule has not run on a netlist. The same testbench, built by Verilator on the RTL of ``tnb_cont`` (which does not model X), passes, and it fails with 4 off-schedule samples on a copy of that RTL which takes the link reset from the second registered copy of the link state.
+``tnb_cfg`` (8 of 17) and ``tnb_xlat`` (1 of 5) passed on the synthesis netlists of their layout runs of commit d1de6ae, whose RTL is that of this release. A ``tnb_rx`` netlist of the earlier form of the count of unclassified grants (RTL of d1de6ae) fails, with ``o_np_grant`` X from 8 cycles after reset to the end (121 unknown samples), and passes when its reset inputs are held low. The testbench of ``tnb_cont``, built by Verilator on its RTL (which does not model X), fails with 4 off-schedule samples on a copy of that RTL which takes the link reset from the second registered copy of the link state.
 
 With the reset inputs held low, the earlier form of the check passed on the synthesis netlists of every unit at commit 4afeb6f and on the routed netlists of ``tnb_rx`` and ``tnb_cont`` (flow commit ac9b1d7). The netlist of ``tnb_msg`` was the synthesis netlist of a layout run, checked with ``dv/gate/x_reset.py`` directly.
 
