@@ -37,11 +37,6 @@ export CORE_UTILIZATION = 40
 ifeq ($(DESIGN_NAME),tnb_cont)
 export CORE_UTILIZATION = 20
 endif
-# The payload buffer of tnb_npt is wide flop storage around its RAM macros, and global routing
-# ended with congestion at 40 %
-ifeq ($(DESIGN_NAME),tnb_npt_buf)
-export CORE_UTILIZATION = 30
-endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
