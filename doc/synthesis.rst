@@ -314,6 +314,32 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - timed
      - yes
      - 0
+   * - ``tnb_npt_tags``
+     - ff9717c
+     - 9,955
+     - 1,125
+     - 1,202.5
+     - 43.6 %
+     - 35.2
+     - 60.1
+     - 744.1
+     - 12.7
+     - timed
+     - yes
+     - 0
+   * - ``tnb_npt_emit``
+     - ff9717c
+     - 12,671
+     - 1,181
+     - 1,753.2
+     - 42.6 %
+     - 197.0
+     - 72.7
+     - 628.5
+     - 14.6
+     - timed
+     - yes
+     - 0
    * - ``tnb_cont``
      - 6432fd5
      - 4,106
@@ -332,9 +358,12 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
 - ``tnb_xlat`` (11,253 cells after synthesis) found 216 endpoints failing hold in clock tree synthesis and 321 hold buffers mended them. Detailed routing took 45 minutes and 6.7 GB.
 - ``tnb_cfg`` (30,319 cells after synthesis) found 531 endpoints failing hold in clock tree synthesis and 1,126 hold buffers mended them. Detailed routing took 67 minutes and 9.7 GB.
 - ``tnb_egr`` (27,764 cells after synthesis) found 2,393 endpoints failing hold in clock tree synthesis, mended by 3,591 hold buffers, and 459 more after global routing, mended by 457. Detailed routing took 58 minutes and 10.5 GB.
+- ``tnb_npt_tags`` (8,799 cells after synthesis) found 318 endpoints failing hold in clock tree synthesis, mended by 540 hold buffers. Its worst setup path at WC runs from the input ``i_cpl_hdr`` to the due slots (+35.2 ps). Detailed routing took 13 minutes and 3.5 GB.
+- ``tnb_npt_emit`` (11,695 cells after synthesis) found 261 endpoints failing hold in clock tree synthesis, mended by 580 hold buffers. Detailed routing took 18 minutes and 4.5 GB.
+- ``tnb_npt_buf`` (13,560 cells after synthesis) failed twice in global routing with congestion (GRT-0116), on the RTL of ff9717c. At the common 40 % utilization the router left a total overflow of 21 (M3 to M7), and at 30 % one of 54, with every layer below 22 % usage, so the overflow is local and a lower utilization does not mend it. The config stays at 40 %, and the unit has no layout.
 - ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
 
-``tnb_msg``, the reduced ``tnb_ord`` and the pieces of ``tnb_npt`` have no layout under the current SDC.
+``tnb_msg``, the reduced ``tnb_ord`` and the pieces ``tnb_npt_emit_data`` and ``tnb_npt_buf`` of ``tnb_npt`` have no layout under the current SDC.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
