@@ -97,7 +97,7 @@ make -k lint elab formal mutants test coverage
 
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
-- `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes that `syn/synth.mk` sets. `tnb_ord` has 32,209 cells after synthesis at its reduced size and is laid out whole. `tnb_npt` has 65,106 even at eight tags, the fewest it takes, so `make pnr` lays it out in four pieces, its submodules `tnb_npt_tags` (8,799 cells), `tnb_npt_buf` (13,560), `tnb_npt_emit` (11,695) and `tnb_npt_emit_data` (29,262, the payload datapath of the emission), each under the limit after synthesis by `make pnr-unit-<piece> PNR_STAGE=synth`. The pieces leave out only its registered idle output and three event gates. Neither the reduced `tnb_ord` nor any piece of `tnb_npt` has been laid out, under any SDC (doc/synthesis.rst, Sizes of the units).
+- `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes that `syn/synth.mk` sets. `tnb_ord` has 32,209 cells after synthesis at its reduced size and is laid out whole. `tnb_npt` has 65,106 even at eight tags, the fewest it takes, so `make pnr` lays it out in four pieces, its submodules `tnb_npt_tags` (8,799 cells), `tnb_npt_buf` (13,560), `tnb_npt_emit` (11,695) and `tnb_npt_emit_data` (29,262, the payload datapath of the emission), each under the limit after synthesis by `make pnr-unit-<piece> PNR_STAGE=synth`. The pieces leave out only its registered idle output and three event gates. Layout results of the pieces are in the line below (doc/synthesis.rst, Sizes of the units).
 - Under the current SDC `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr`, `tnb_cont` and the pieces `tnb_npt_tags` and `tnb_npt_emit` of `tnb_npt` have been laid out on the current RTL and meet every layout limit. `tnb_npt_buf` failed twice in global routing with congestion (a total overflow of 21 at the common 40 % utilization, 54 at 30 %), so it has no layout. `tnb_msg`, the reduced `tnb_ord` and the piece `tnb_npt_emit_data` have no layout under this SDC (doc/synthesis.rst, Layout results).
 - The port delays of the SDC assume that the clock tree of the whole design is balanced, so that any two flops, in the bridge or in a controller, are clocked at most 60 ps apart at each corner (`port_skew`, the largest spread measured inside one unit, 59.6 ps in `tnb_cfg` at WC), and each port takes half of that skew. The delays refer to the unit's first flop by name. No clock tree of the whole design has been built, so the skew it would reach is not known. The units' own trees differed by up to 181 ps at WC (doc/synthesis.rst, Constraints).
 - `make gate-x` drives only the reset indications of a unit as `tnb_cont` does after a global reset. The other inputs between units are held at 0, where a neighbouring unit can give another value after reset (`tnb_npt` receives the largest `CPL_TIMEOUT` as `i_timeout_us`), and the function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run (doc/synthesis.rst, Gate-level checks).
