@@ -1567,7 +1567,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 54fd56b, 250 passed, none failed, three skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 5aad893, 315 passed, none failed, three skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -1577,11 +1577,14 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,459 of 3,468)
-     - 99.5 % (1,299 of 1,305)
+     - 99.7 % (3,499 of 3,508)
+     - 99.5 % (1,318 of 1,324)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)
+   * - ``tnb_npt_emit_take.sv``
+     - 98.8 % (83 of 84)
+     - 97.0 % (32 of 33)
    * - ``tnb_cfg_regs.sv``
      - 98.6 % (141 of 143)
      - 98.4 % (60 of 61)
@@ -1591,9 +1594,6 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
    * - ``tnb_cont.sv``
      - 99.1 % (217 of 219)
      - 98.4 % (60 of 61)
-   * - ``tnb_npt_emit.sv``
-     - 99.3 % (142 of 143)
-     - 98.3 % (58 of 59)
 
 Every other file is at 100 %. All 42 cover properties of the plan were hit and the three tests that assert their points passed.
 
