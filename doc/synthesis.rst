@@ -371,7 +371,7 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
 - ``tnb_xlat`` (11,253 cells after synthesis) found 216 endpoints failing hold in clock tree synthesis and 321 hold buffers mended them. Detailed routing took 45 minutes and 6.7 GB.
 - ``tnb_cfg`` (30,319 cells after synthesis) found 531 endpoints failing hold in clock tree synthesis and 1,126 hold buffers mended them. Detailed routing took 67 minutes and 9.7 GB.
 - ``tnb_egr`` (27,764 cells after synthesis) found 2,393 endpoints failing hold in clock tree synthesis, mended by 3,591 hold buffers, and 459 more after global routing, mended by 457. Detailed routing took 58 minutes and 10.5 GB.
-- ``tnb_msg`` (33,691 cells after synthesis) found 220 endpoints failing hold in clock tree synthesis, mended by 203 hold buffers. It is routed without a violation but fails setup at WC by 23.2 ps on 7 endpoints. The worst path runs through the unit from the input ``i_reg_read_dw`` (the BAR0 DW index from ``tnb_cfg``) to the output ``o_reg_rdata``: four buffers spread the index (about 420 ps), and the increment for the second DW and the read multiplexer take nine more cells. With the port delays of the SDC at both ends, 983 ps are left for this path. Mending it needs RTL, for example a registered read in ``tnb_msg`` with ``tnb_cfg`` waiting one more cycle for it, which was not done. In ``make synth`` the same path runs between flops of ``tnb_cfg`` and has more than 346 ps of slack before placement. Detailed routing took 97 minutes and 11.3 GB.
+- ``tnb_msg`` (33,691 cells after synthesis) found 220 endpoints failing hold in clock tree synthesis, mended by 203 hold buffers. It is routed without a violation but fails setup at WC by 23.2 ps on 7 endpoints. The worst path runs through the unit from the input ``i_reg_read_dw`` (the BAR0 DW index from ``tnb_cfg``) to the output ``o_reg_rdata``: four buffers spread the index (about 420 ps), and the increment for the second DW and the read multiplexer take nine more cells. With the port delays of the SDC at both ends, 983 ps are left for this path. Mending it needs RTL, for example a registered read in ``tnb_msg`` with ``tnb_cfg`` waiting one more cycle for it, which was not done. In ``make synth`` the same path runs between flops of ``tnb_cfg`` and has at least 346.0 ps of slack before placement, the worst of any endpoint of ``u_cfg_b``. Detailed routing took 97 minutes and 11.3 GB.
 - ``tnb_npt_tags`` (8,799 cells after synthesis) found 318 endpoints failing hold in clock tree synthesis, mended by 540 hold buffers. Its worst setup path at WC runs from the input ``i_cpl_hdr`` to the due slots (+35.2 ps). Detailed routing took 13 minutes and 3.5 GB.
 - ``tnb_npt_emit`` (11,695 cells after synthesis) found 261 endpoints failing hold in clock tree synthesis, mended by 580 hold buffers. Detailed routing took 18 minutes and 4.5 GB.
 - ``tnb_npt_buf`` (13,560 cells after synthesis) failed twice in global routing with congestion (GRT-0116), on the RTL of ff9717c. At the common 40 % utilization the router left a total overflow of 21 (M3 to M7), and at 30 % one of 54, with every layer below 22 % usage, so the overflow is local and a lower utilization does not mend it. The config stays at 40 %, and the unit has no layout.
