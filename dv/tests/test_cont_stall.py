@@ -111,13 +111,17 @@ class MidWriteStall:
         await self.events_view.program(EVENT_VECTOR_RESET)
         await msix_control(self.near)
 
+    async def arm_stall(self):
+        """Sets the far side's stall timeout, lets its TX take beats and marks the event vectors."""
+        await self.far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
+        self.far.ctrl.tx_pause(0)
+        await self.env.quiesce()
+        self.events_mark = self.events_view.mark()
+
     async def begin(self):
         env = self.env
         far = self.far
-        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
-        far.ctrl.tx_pause(0)
-        await env.quiesce()
-        self.events_mark = self.events_view.mark()
+        await self.arm_stall()
         stopper = cocotb.start_soon(self.far.ctrl.hold_tx_after(self.beats_taken, "the first write"))
         rng = env.rng
         host = self.near.host
@@ -388,10 +392,7 @@ class PeerBetweenStall(MidWriteStall):
         far = self.far
         host = self.near.host
         rng = env.rng
-        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
-        far.ctrl.tx_pause(0)
-        await env.quiesce()
-        self.events_mark = self.events_view.mark()
+        await self.arm_stall()
 
         stopper = cocotb.start_soon(far.ctrl.hold_tx_after(self.beats_taken, "the first write"))
         self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(self.held_bytes)))

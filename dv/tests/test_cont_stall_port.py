@@ -1,6 +1,5 @@
 import cocotb
 
-from tb.model import REG_STALL_TIMEOUT
 from test_cont import place_offset, segment_base, start, with_context
 from test_cont_hunt import presented_round
 from test_cont_stall import (
@@ -37,10 +36,7 @@ class HeaderOnPortStall(PeerBetweenStall):
         far = self.far
         host = self.near.host
         rng = env.rng
-        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
-        far.ctrl.tx_pause(0)
-        await env.quiesce()
-        self.events_mark = self.events_view.mark()
+        await self.arm_stall()
 
         mark = len(far.ctrl.tx_log)
         stopper = cocotb.start_soon(far.ctrl.hold_tx_after_tlp("the 64-byte write"))

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from tb.controller import DEFAULT_CREDITS
-from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES, REG_STALL_TIMEOUT
+from tb.model import EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN, MEMORY_WRITES
 from test_cont import check_dropped, clear_record, place_offset, reenumerate, segment_base, start, with_context
 from test_cont_stall import FILL_CYCLES, STALLED_BEATS, PeerBetweenStall, stall_probe_round
 
@@ -134,10 +134,7 @@ class HeaderHeldStall(PeerBetweenStall):
         far = self.far
         host = self.near.host
         rng = env.rng
-        await far.host.bar0_write(REG_STALL_TIMEOUT, [self.microseconds])
-        far.ctrl.tx_pause(0)
-        await env.quiesce()
-        self.events_mark = self.events_view.mark()
+        await self.arm_stall()
 
         stopper = cocotb.start_soon(self.hold_after_first())
         self.first = host.window_write(0, self.offset(0), bytes(rng.getrandbits(8) for _ in range(self.held_bytes)))
