@@ -5,25 +5,17 @@ import random
 import re
 import sys
 
+from x_reset import NetlistError, module_lines
+
 # A flop of the netlist, with its instance name as the netlist writes it (escaped names end in a space)
 FLOP = re.compile(r"^\s*(DFF\w+)\s+(\\\S+ |\w+)\s*\(")
 
 
 def read_flops(netlist, top):
-    flops = []
-    inside = False
-    with open(netlist) as handle:
-        for line in handle:
-            if not inside:
-                inside = re.match(rf"\s*module\s+{re.escape(top)}\s*\(", line) is not None
-                continue
-            if line.startswith("endmodule"):
-                break
-            if match := FLOP.match(line):
-                flops.append(match.group(2))
-    if not inside:
-        raise SystemExit(f"flop_init: no module {top} in {netlist}")
-    return flops
+    try:
+        return [match.group(2) for line in module_lines(netlist, top) if (match := FLOP.match(line))]
+    except NetlistError as error:
+        raise SystemExit(f"flop_init: {error}")
 
 
 def main():

@@ -58,8 +58,8 @@ class NetlistError(Exception):
     pass
 
 
-def read_ports(netlist, top):
-    ports = []
+def module_lines(netlist, top):
+    """The lines of module top in the netlist, after its header and before endmodule."""
     inside = False
     with open(netlist) as handle:
         for line in handle:
@@ -67,15 +67,21 @@ def read_ports(netlist, top):
                 inside = re.match(rf"\s*module\s+{re.escape(top)}\s*\(", line) is not None
                 continue
             if line.strip().startswith("endmodule"):
-                break
-            if match := PORT.match(line):
-                direction, msb, lsb, name = match.groups()
-                if direction == "inout":
-                    raise NetlistError(f"inout port {name} in {top}")
-                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-                ports.append((direction, name, width))
+                return
+            yield line
     if not inside:
         raise NetlistError(f"no module {top} in {netlist}")
+
+
+def read_ports(netlist, top):
+    ports = []
+    for line in module_lines(netlist, top):
+        if match := PORT.match(line):
+            direction, msb, lsb, name = match.groups()
+            if direction == "inout":
+                raise NetlistError(f"inout port {name} in {top}")
+            width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+            ports.append((direction, name, width))
     names = [name for _, name, _ in ports]
     for needed in (CLOCK, RESET):
         if needed not in names:
