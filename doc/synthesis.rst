@@ -453,7 +453,7 @@ Most of the flops of ``tnb_ord`` at full size are queue entries (4,064 in the NP
 - ``PNR_PARAMS_tnb_npt``: ``TAGS`` 8, ``TAG_W`` 3 and ``SHORT_TAGS`` 2, the fewest tags that ``tnb_npt`` takes.
 - ``PNR_PARAMS_tnb_npt_tags``, ``PNR_PARAMS_tnb_npt_buf``, ``PNR_PARAMS_tnb_npt_emit`` and ``PNR_PARAMS_tnb_npt_emit_data``: the parameters that ``tnb_npt`` passes each piece at eight tags. The payload depth of 8 lines that it passes the last two is their default.
 
-The figures below, at these sizes, were measured with ``make pnr-unit-<module> PNR_STAGE=synth``, for ``tnb_ord`` on the RTL of commit d070777 and for ``tnb_npt`` and its submodules on the current RTL. The parameters of a submodule are those it takes from ``tnb_npt`` at eight tags, and a module without parameters has its only size. Flops are the ``DFF`` cells of ``synth_stat.txt``, and the cells include the macros.
+The figures below, at these sizes, were measured with ``make pnr-unit-<module> PNR_STAGE=synth``, for ``tnb_ord`` on the RTL of commit 9929257 (in the synthesis step of its layout run) and for ``tnb_npt`` and its submodules on the current RTL. The parameters of a submodule are those it takes from ``tnb_npt`` at eight tags, and a module without parameters has its only size. Flops are the ``DFF`` cells of ``synth_stat.txt``, and the cells include the macros.
 
 .. list-table::
    :header-rows: 1
