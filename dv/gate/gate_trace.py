@@ -49,8 +49,8 @@ class PortTrace:
             for side in self.env.sides:
                 ctrl = side.ctrl
                 prefix = side.name.lower()
-                for name in WATCHED:
-                    value = getattr(dut, f"o_{prefix}_{name}").value.binstr
+                values = {name: getattr(dut, f"o_{prefix}_{name}").value.binstr for name in WATCHED}
+                for name, value in values.items():
                     key = (side.name, name)
                     if value not in ("0", "1") and key not in self.unknown:
                         self.unknown[key] = cycle
@@ -58,7 +58,7 @@ class PortTrace:
                     elif value in ("0", "1") and key in self.unknown:
                         self.log.info("cycle %d: side %s %s known again (%s)", cycle, side.name, name, value)
                         del self.unknown[key]
-                granted = ctrl.np_grant.value.binstr == "1"
+                granted = values["np_grant"] == "1"
                 start = self.grant_run[side.name]
                 if granted and start is None:
                     self.grant_run[side.name] = cycle
