@@ -522,7 +522,7 @@ Where the containment build differs from the plan:
 Messages
 --------
 
-``tnb_msg`` of side Y holds ``DB_STATUS``, ``DB_MASK``, ``EVENT_VECTOR``, 16 scratchpads, the 32-entry MSI-X table and the PBA in flops. cfg Y decodes BAR0 and passes accesses in the message block (0x200 to 0x2FF) and the MSI-X region (0x3000 to 0x3FFF) on a register port. Reads are combinational from the flops so that cfg can use them in the cycle of the access.
+``tnb_msg`` of side Y holds ``DB_STATUS``, ``DB_MASK``, ``EVENT_VECTOR``, 16 scratchpads, the 32-entry MSI-X table and the PBA in flops. cfg Y decodes BAR0 and passes accesses in the message block (0x200 to 0x2FF) and the MSI-X region (0x3000 to 0x3FFF) on a register port. cfg gives the DW index of a read in the cycle the request arrives, msg registers its decode, and the data is a multiplexer of the flops in the next cycle, the cycle in which cfg samples every other register.
 
 .. list-table::
    :header-rows: 1
@@ -535,7 +535,7 @@ Messages
      - from cfg, a BAR0 write of one or two DWs whose first DW is at ``reg_dw``, write enable per DW (all four byte enables set)
    * - ``reg_read_dw``, ``reg_rdata``
      - 12, 64
-     - read of two DWs starting at ``reg_read_dw``, combinational
+     - read of two DWs starting at ``reg_read_dw``, the index in the arrival cycle and the data in the next
    * - ``marker_valid``, ``marker_dw``, ``marker_dw_en``, ``marker_data``
      - 1, 12, 2, 64
      - from egr Y, a peer write reaching the head, with the BAR0 DW offset of its first DW and the DWs with all byte enables set. msg applies only its peer DWs.

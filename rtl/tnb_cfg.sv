@@ -326,7 +326,9 @@ module tnb_cfg
 
   assign read_dw[0]    = bar0_dw_r;
   assign read_dw[1]    = bar0_dw_r + 1'b1;
-  assign o_reg_read_dw = bar0_dw_r;
+
+  // The message registers decode the index in the arrival cycle and answer in the next
+  assign o_reg_read_dw = req_offset;
 
   always_comb begin
     read_data = '0;

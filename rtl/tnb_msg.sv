@@ -9,8 +9,8 @@ module tnb_msg
     input  logic       [          1:0] i_reg_write_en,  // per DW of the access
     input  logic       [BAR0_DW_W-1:0] i_reg_dw,
     input  logic       [         63:0] i_reg_wdata,
-    input  logic       [BAR0_DW_W-1:0] i_reg_read_dw,
-    output logic       [         63:0] o_reg_rdata,
+    input  logic       [BAR0_DW_W-1:0] i_reg_read_dw,   // index of a request arriving now
+    output logic       [         63:0] o_reg_rdata,     // its two DWs, one cycle later
     input  logic                       i_marker_valid,  // peer write at the head of the egress
     input  logic       [BAR0_DW_W-1:0] i_marker_dw,
     input  logic       [          1:0] i_marker_dw_en,
@@ -426,35 +426,91 @@ module tnb_msg
   assign o_msix_valid = out_valid && !egress_held_full;
   assign o_msix_tlp   = out_tlp_r;
 
+  // READ DECODE
+  // The DW index comes a cycle ahead of the read, so the decode is registered and the read
+  // itself is a mux of the registers in the next cycle.
+  localparam int SPAD_W = $clog2(SCRATCHPADS);
+
+  if (SPAD[SPAD_W-1:0] != '0) begin : g_bad_spad_offset
+    $error("tnb_msg: the scratchpads must start on a multiple of their count");
+  end
+
+  typedef enum logic [2:0] {
+    READ_NONE,
+    READ_DB_STATUS,
+    READ_DB_MASK,
+    READ_EVENT_VECTOR,
+    READ_PBA,
+    READ_SPAD,
+    READ_TABLE
+  } read_region_e;
+
+  read_region_e                  read_region_nxt[ACCESS_DW];
+  read_region_e                  read_region_r  [ACCESS_DW];
+  logic         [  VECTOR_W-1:0] read_index_r   [ACCESS_DW];  // scratchpad or vector
+  logic         [ENTRY_DW_W-1:0] read_field_r   [ACCESS_DW];
+
+  always_comb begin
+    for (int d = 0; d < ACCESS_DW; d++) begin
+      read_region_nxt[d] = READ_NONE;
+      case (read_dw[d])
+        DB_STATUS:    read_region_nxt[d] = READ_DB_STATUS;
+        DB_MASK:      read_region_nxt[d] = READ_DB_MASK;
+        EVENT_VECTOR: read_region_nxt[d] = READ_EVENT_VECTOR;
+        PBA:          read_region_nxt[d] = READ_PBA;
+        default: begin
+        end
+      endcase
+      if (read_dw[d][BAR0_DW_W-1:SPAD_W] == SPAD[BAR0_DW_W-1:SPAD_W]) begin
+        read_region_nxt[d] = READ_SPAD;
+      end
+      if (read_dw[d][BAR0_DW_W-1:TABLE_DW_W] == BAR0_MSIX_DW[BAR0_DW_W-1:TABLE_DW_W]) begin
+        read_region_nxt[d] = READ_TABLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < ACCESS_DW; d++) begin
+      if (!i_rst_n) begin
+        read_region_r[d] <= READ_NONE;
+      end else begin
+        read_region_r[d] <= read_region_nxt[d];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < ACCESS_DW; d++) begin
+      read_index_r[d] <= (read_region_nxt[d] == READ_SPAD) ?
+          VECTOR_W'(read_dw[d][SPAD_W-1:0]) : read_dw[d][TABLE_DW_W-1:ENTRY_DW_W];
+      read_field_r[d] <= read_dw[d][ENTRY_DW_W-1:0];
+    end
+  end
+
   // READS
   always_comb begin
     for (int d = 0; d < ACCESS_DW; d++) begin
       read_word[d] = '0;
-      case (read_dw[d])
-        DB_STATUS:    read_word[d] = db_status_r;
-        DB_MASK:      read_word[d] = db_mask_r;
-        EVENT_VECTOR: read_word[d][VECTOR_W-1:0] = event_vector_r;
-        PBA:          read_word[d] = pba_r;
+      case (read_region_r[d])
+        READ_DB_STATUS:    read_word[d] = db_status_r;
+        READ_DB_MASK:      read_word[d] = db_mask_r;
+        READ_EVENT_VECTOR: read_word[d][VECTOR_W-1:0] = event_vector_r;
+        READ_PBA:          read_word[d] = pba_r;
+        READ_SPAD:         read_word[d] = spad_r[read_index_r[d][SPAD_W-1:0]];
+        READ_TABLE: begin
+          case (read_field_r[d])
+            FIELD_ADDRESS_LOW:  read_word[d] = {address_low_r[read_index_r[d]], 2'b00};
+            FIELD_ADDRESS_HIGH: read_word[d] = address_high_r[read_index_r[d]];
+            FIELD_DATA:         read_word[d] = data_r[read_index_r[d]];
+            default:            read_word[d] = {31'd0, vector_mask_r[read_index_r[d]]};
+          endcase
+        end
+        READ_NONE: begin
+        end
         default: begin
         end
       endcase
-      for (int s = 0; s < SCRATCHPADS; s++) begin
-        if (read_dw[d] == SPAD + s[BAR0_DW_W-1:0]) begin
-          read_word[d] = spad_r[s];
-        end
-      end
-      if (read_dw[d][BAR0_DW_W-1:TABLE_DW_W] == BAR0_MSIX_DW[BAR0_DW_W-1:TABLE_DW_W]) begin
-        for (int v = 0; v < VECTORS; v++) begin
-          if (read_dw[d][TABLE_DW_W-1:ENTRY_DW_W] == v[VECTOR_W-1:0]) begin
-            case (read_dw[d][ENTRY_DW_W-1:0])
-              FIELD_ADDRESS_LOW:  read_word[d] = {address_low_r[v], 2'b00};
-              FIELD_ADDRESS_HIGH: read_word[d] = address_high_r[v];
-              FIELD_DATA:         read_word[d] = data_r[v];
-              default:            read_word[d] = {31'd0, vector_mask_r[v]};
-            endcase
-          end
-        end
-      end
     end
   end
 
