@@ -708,6 +708,30 @@ Every test also checks its results directly from the specification: it recognise
 
 The two containment tests of ``test_msg.py`` drive ``i_link_up`` and tell the message model of the event themselves.
 
+Message register reads (``test_msg_reads.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests read the message block (0x200 to 0x2FF) and the MSI-X region (0x3000 to 0x3FFF) of both sides and compare every DW with the completion the model predicted for that read. The scoreboard keeps that prediction on the request, so a test can report the DWs that differ. MSI-X Enable stays clear, so a doorbell rung by the peer sets its PBA bit unless ``DB_MASK`` masks it, and no MSI-X write leaves. A two-DW read at 0x2FFC or 0x3FFC would cross a 4 KB boundary, which makes it malformed, so neither is sent.
+
+A read is sent behind a write with no idle cycle between them when both are queued on RX in the same cycle with RX gaps and TX backpressure off. The test checks at the port that RX took the read's header in the cycle after the write's last beat, and fails the case otherwise. The specification gives the cycle in which a BAR0 write takes effect but not the cycle in which a BAR0 read samples its register. We expect the written value, because a read does not pass a posted write received before it, and the model decodes both in RX order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - checks
+   * - ``test_every_dw_one_and_two_dw_reads``
+     - distinct values written to every DW of both regions but the peer registers, doorbells rung by the peer so that ``DB_STATUS`` and the PBA are not zero, then every DW read as a one-DW read and as a two-DW read starting at it, from 0x1FC to 0x2FC and from 0x3000 to 0x3FF8. The spans cover the edges of each register group, the DWs after the table and after the PBA, and 0x300 after the message block. Offsets not listed must read zero.
+   * - ``test_write_then_read_back_to_back``
+     - a one-DW write to ``DB_STATUS``, ``DB_MASK``, ``EVENT_VECTOR``, ``SPAD0``, ``SPAD9``, ``SPAD15`` and each DW of MSI-X entries 0, 17 and 31, each followed at once by a one-DW read of it and by two-DW reads that cover it with the DW after and before it. Every value written changes the DW in the model. A two-DW write of the DW and the one after it, read back at once as two DWs, unless that DW is a peer register. Both sides, 138 pairs.
+   * - ``test_write_then_read_after_idle_cycles``
+     - the same write and one-DW read with 1 to 8 idle cycles between them, measured at the port, for ``SPAD0``, ``DB_MASK``, ``EVENT_VECTOR`` and each DW of entry 31 on both sides
+   * - ``test_random_mix_both_sides``
+     - 700 operations per side on both sides at once, with RX gaps and TX backpressure of 0.3: one- and two-DW writes anywhere in both regions, peer doorbell and scratchpad writes, and one- and two-DW reads, many of them of a DW written just before and queued behind that write. At least one read per side must have followed a write of a DW it covers with no idle cycle. Every DW is read again once the peer writes have settled.
+
+With ``make test MODULE=test_msg_reads`` all four tests pass.
+
 Containment (``test_cont.py``, ``test_cont_events.py``, ``test_cont_regs.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -116,6 +116,10 @@ class Scoreboard:
         if outcome.completion is not None:
             key = (int(outcome.completion.requester_id), outcome.completion.tag)
             self.completions[name].setdefault(key, deque()).append(outcome.completion)
+            request = getattr(outcome, "rx_tlp", None)
+            if request is not None:
+                # kept on the request, so that a test can report its answer against the model
+                request.predicted = outcome.completion
             stale = self.reads[name].get(key)
             if stale is not None and stale not in self.open_reads:
                 # The host took the tag of a read that was answered or dropped at an event again
