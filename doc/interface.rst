@@ -339,7 +339,7 @@ A configuration write takes effect 5 cycles after RX takes its last beat, before
 BAR0 register map
 -----------------
 
-BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if all four of its byte enables are set, so partial writes are ignored. A read returns whole DWs. Offsets not listed read as zero and ignore writes. A read longer than two DWs gets a Completer Abort, and a longer write is dropped, both logged. A poisoned write is dropped and logged. A BAR0 write takes effect 5 cycles after RX takes its last beat in the general block and in ``CONT_CTRL.ALL_ONES``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT``, 6 cycles after it in the message block and the MSI-X table, and 3 cycles after it in the segment and requester-ID tables.
+BAR0 is 16 KB. Accesses of one or two DWs are supported. A DW is written only if all four of its byte enables are set, so partial writes are ignored. A read returns whole DWs. Offsets not listed read as zero and ignore writes. A read longer than two DWs gets a Completer Abort, and a longer write is dropped, both logged. A poisoned write is dropped and logged. A BAR0 write takes effect 5 cycles after RX takes its last beat in the general block and in ``CONT_CTRL.ALL_ONES``, ``CPL_TIMEOUT`` and ``STALL_TIMEOUT``, 6 cycles after it in the message block and the MSI-X table, and 3 cycles after it in the segment and requester-ID tables. A BAR0 read returns every DW with each BAR0 write that RX took before it already applied.
 
 Bits not listed in a BAR0 register read as zero and ignore writes. Each side has its own BAR0. The containment block is bridge-wide and has the same content in both, except where a field is marked per side.
 

@@ -713,7 +713,7 @@ Message register reads (``test_msg_reads.py``)
 
 These tests read the message block (0x200 to 0x2FF) and the MSI-X region (0x3000 to 0x3FFF) of both sides and compare every DW with the completion the model predicted for that read. The scoreboard keeps that prediction on the request, so a test can report the DWs that differ. MSI-X Enable stays clear, so a doorbell rung by the peer sets its PBA bit unless ``DB_MASK`` masks it, and no MSI-X write leaves. A two-DW read at 0x2FFC or 0x3FFC would cross a 4 KB boundary, which makes it malformed, so neither is sent.
 
-A read is sent behind a write with no idle cycle between them when both are queued on RX in the same cycle with RX gaps and TX backpressure off. The test checks at the port that RX took the read's header in the cycle after the write's last beat, and fails the case otherwise. The specification gives the cycle in which a BAR0 write takes effect but not the cycle in which a BAR0 read samples its register. We expect the written value, because a read does not pass a posted write received before it, and the model decodes both in RX order.
+A read is sent behind a write with no idle cycle between them when both are queued on RX in the same cycle with RX gaps and TX backpressure off. The test checks at the port that RX took the read's header in the cycle after the write's last beat, and fails the case otherwise. The read must return the written value, because the specification has a BAR0 read see every BAR0 write that RX took before it (Interface specification, BAR0 register map). A write right behind a read of the same DW is not sent, because a posted write may pass a read and the specification leaves that order free.
 
 .. list-table::
    :header-rows: 1
