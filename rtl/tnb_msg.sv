@@ -431,8 +431,10 @@ module tnb_msg
   // itself is a mux of the registers in the next cycle.
   localparam int SPAD_W = $clog2(SCRATCHPADS);
 
-  if (SPAD[SPAD_W-1:0] != '0) begin : g_bad_spad_offset
-    $error("tnb_msg: the scratchpads must start on a multiple of their count");
+  // The decode takes the scratchpad and the vector from bits of the index
+  if ((SCRATCHPADS != 2 ** SPAD_W) || (VECTORS != 2 ** VECTOR_W) || (SPAD[SPAD_W-1:0] != '0))
+  begin : g_bad_read_decode
+    $error("tnb_msg: scratchpads and vectors must be powers of two, scratchpads aligned");
   end
 
   typedef enum logic [2:0] {
