@@ -216,7 +216,7 @@ endef
 $(foreach group,$(GROUPS),$(eval $(call group_rules,$(group))))
 
 # The longest modules start first, so that none of them is left running alone at the end
-LONG_MODULES := test_cont_timing_sweep test_read_perf test_npt test_read_timeout test_perf test_reads test_errors test_posted
+LONG_MODULES := test_cont_timing_sweep test_cont_answer_sweep test_read_perf test_npt test_read_timeout test_perf test_reads test_errors test_posted
 RUN_MODULES := $(foreach group,$(GROUPS),$($(group)_RUN))
 RUNS := $(addprefix run-,$(filter $(RUN_MODULES),$(LONG_MODULES)) $(filter-out $(LONG_MODULES),$(RUN_MODULES)))
 

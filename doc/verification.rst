@@ -1289,10 +1289,10 @@ Each round starts from a bridge contained by an FLR of side Y that has ended, wi
    * - ``test_each_event_of_requester_after_ingress_answer``
      - reads from host A and from host B, with a link down, hot reset or FLR of the requester side sampled 2, 3 or 4 cycles after T
 
-Containment timing sweeps (``test_cont_timing_sweep.py``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Containment timing sweeps (``test_cont_timing_sweep.py``, ``test_cont_answer_sweep.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests sweep the cycle of an event against a register write, a peer write, an answer or an event of the other side. They run with no TX backpressure and no RX gaps unless a row says otherwise. Where a round places an event against a write, the test first measures on each side, as in ``test_cont_rearm.py``, how many cycles a two-beat BAR0 write takes from its queueing to the RX take of its last beat. It then queues the writes of a round so that RX takes the last beat in cycle T, and drives the event input so that edge T plus the offset first samples it. A write of the failed host that would be queued after its input changes is not sent. Every round is judged at the offset it reached, and the test fails if a planned offset was never reached. The input is released 80 or more cycles after it changes, and the failed side is enumerated again. Each test reports every wrong round and ends with both hosts armed and 10 writes and 4 reads per host checked against the model.
+The sweeps of answers toward a side that fails as they leave, from ``test_requester_event_as_answer_leaves`` in the table below on, are in ``test_cont_answer_sweep.py``, so that neither module nears the wall-clock limit of a test run. These tests sweep the cycle of an event against a register write, a peer write, an answer or an event of the other side. They run with no TX backpressure and no RX gaps unless a row says otherwise. Where a round places an event against a write, the test first measures on each side, as in ``test_cont_rearm.py``, how many cycles a two-beat BAR0 write takes from its queueing to the RX take of its last beat. It then queues the writes of a round so that RX takes the last beat in cycle T, and drives the event input so that edge T plus the offset first samples it. A write of the failed host that would be queued after its input changes is not sent. Every round is judged at the offset it reached, and the test fails if a planned offset was never reached. The input is released 80 or more cycles after it changes, and the failed side is enumerated again. Each test reports every wrong round and ends with both hosts armed and 10 writes and 4 reads per host checked against the model.
 
 The tests take an event as acted on at the second edge after the edge that first samples its input, and use the pipeline exits of the specification. A write is therefore taken before the event at offsets of -1 and above, and a BAR0 write, which has one payload beat and leaves the receive pipeline 4 cycles after its last beat, is still in the pipeline at the event at offsets of +2 and below. The model cannot place these races, so in all but two of the tests the scoreboard leaves the data of BAR0 reads of ``CONT_STATUS``, ``CONT_CAUSE``, ``CONT_DROPPED`` and ``CONT_HDR`` open and the test checks them itself.
 

@@ -1,7 +1,7 @@
 import cocotb
 
 from test_cont import with_context
-from test_cont_timing_sweep import INGRESS_OFFSETS, LATER_OFFSETS, live_answer_sweep
+from test_cont_answer_sweep import INGRESS_OFFSETS, LATER_OFFSETS, live_answer_sweep
 
 
 @cocotb.test()
