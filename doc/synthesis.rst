@@ -113,7 +113,7 @@ The spread within one unit at one corner is 8.0 ps (``tnb_cont`` at BC) to 59.6 
 Results
 -------
 
-All figures in this section were measured on the RTL of commit fee031b, whose RTL is that of this release: the flow's synthesis step as ``make synth`` runs it, then ``make synth-timing`` on its netlist. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
+All figures in this section were measured on the RTL of commit cce739c, whose synthesized logic is that of this release (later commits add an elaboration check and tests): the flow's synthesis step as ``make synth`` runs it, then ``make synth-timing`` on its netlist. Timing is at the slow corner with an ideal clock and no wire parasitics, so every slack here is optimistic.
 
 .. list-table::
    :header-rows: 1
@@ -121,19 +121,19 @@ All figures in this section were measured on the RTL of commit fee031b, whose RT
    * - figure
      - value
    * - cells, macros included
-     - 694,254
+     - 700,744
    * - macros
      - 42 (8 ``fakeram7_256x32``, 16 ``fakeram7_256x256``, 18 ``fakeregfile_128x64``)
    * - area
-     - 142,558.8 µm², of which 51,735.4 µm² are macros
+     - 142,873.6 µm², of which 51,735.4 µm² are macros
    * - worst setup slack
-     - 258.0 ps
+     - 195.1 ps
    * - failing endpoints
      - 0
    * - every endpoint constrained with the reset cut lifted
      - yes
    * - run time
-     - 3,579 s for the flow's synthesis step, nearly all in abc, and 158 s for the timing (wall clock, on a machine that was also running layouts and simulations)
+     - 5,520 s of CPU time for the flow's synthesis step, nearly all in abc, and 270 s of wall clock for the timing. The synthesis step's wall clock (7,061 s) is not a measure, because abc was held for about 20 minutes while a layout needed the memory and shared the machine with two layouts for the rest.
 
 No path fails. The worst path of each unit is listed below, with the start and end from the report. 148 registers came out of synthesis without a name, and the report attributes each to the unit of the worst endpoint it drives.
 
@@ -144,76 +144,76 @@ No path fails. The worst path of each unit is listed below, with the start and e
      - slack (ps)
      - cells
      - start and end
-   * - ``u_npt_ba``
-     - 258.0
-     - 27
-     - ``u_ord_ba.pld_rd_ptr_r[6]`` to ``u_npt_ba.u_tags.armed_r[89]``
    * - ``u_npt_ab``
-     - 260.5
+     - 195.1
      - 27
-     - ``u_ord_ab.pld_rd_ptr_r[5]`` to ``u_npt_ab.u_tags.wheel_r[22]``
-   * - ``u_ord_ab``
-     - 322.3
-     - 24
-     - ``u_ord_ab.pld_rd_ptr_r[5]`` to ``u_ord_ab.pld_rd_ptr_r[1]``
+     - ``u_ord_ab.pld_rd_ptr_r[1]`` to ``u_npt_ab.u_tags.due_slot_r[500]``
+   * - ``u_npt_ba``
+     - 231.4
+     - 29
+     - ``u_ord_ba.pld_rd_ptr_r[1]`` to ``u_npt_ba.u_tags.wheel_r[100]``
    * - ``u_cfg_b``
-     - 346.0
-     - 24
-     - ``u_rx_b.u_output.s4_op_r[2]`` to ``u_cfg_b.u_regs.counter_r[1][17]``
-   * - ``u_ord_ba``
-     - 365.9
-     - 22
-     - ``u_ord_ba.pld_rd_ptr_r[6]`` to ``u_ord_ba.pld_rd_ptr_r[1]``
-   * - ``u_egr_b``
-     - 367.1
-     - 27
-     - ``u_npt_ab.u_emit.u_heads.head_release_r[0]`` to a register without a name
-   * - ``u_cfg_a``
-     - 399.8
+     - 337.2
      - 23
-     - ``u_rx_a.u_output.pipe_last_r[2]`` to ``u_cfg_a.u_regs.counter_r[2][30]``
+     - ``u_rx_b.u_output.pipe_valid_r[2]`` to ``u_cfg_b.u_regs.counter_r[2][17]``
    * - ``u_egr_a``
-     - 419.6
+     - 362.3
+     - 27
+     - ``u_ord_ba.pld_rd_ptr_r[1]`` to ``u_egr_a.u_credit.hdr_cons_r[23]``
+   * - ``u_cfg_a``
+     - 368.9
      - 24
-     - ``i_a_link_up`` to ``u_egr_a.u_credit.data_sum_r[10]``
-   * - ``u_msg_b``
-     - 465.4
-     - 22
-     - ``i_b_hot_reset`` to ``u_msg_b.spad_r[2][89]``
+     - ``u_rx_a.u_output.pipe_last_r[2]`` to ``u_cfg_a.u_regs.counter_r[0][18]``
+   * - ``u_ord_ab``
+     - 369.0
+     - 24
+     - ``u_ord_ab.pld_rd_ptr_r[1]`` to ``u_ord_ab.pld_rd_ptr_r[0]``
+   * - ``u_ord_ba``
+     - 389.9
+     - 27
+     - a register without a name to ``u_ord_ba.o_p_hdr_free[0]``
+   * - ``u_egr_b``
+     - 411.6
+     - 25
+     - ``u_ord_ab.pld_rd_ptr_r[1]`` to ``u_egr_b.u_credit.hdr_cons_r[35]``
    * - ``u_msg_a``
-     - 472.0
-     - 21
-     - ``i_a_link_up`` to ``u_msg_a.spad_r[1][57]``
-   * - ``u_rx_b``
-     - 504.5
+     - 430.4
      - 26
-     - ``u_cont.link_reset_r[1]`` to ``u_rx_b.u_output.u_grant.loc_free_r[5]``
-   * - ``u_rx_a``
-     - 539.3
-     - 25
-     - ``u_cont.link_reset_r[0]`` to ``u_rx_a.u_output.u_grant.unclassified_r[5]``
-   * - ``u_xlat_b``
-     - 587.8
-     - 25
-     - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[0]``
-   * - ``u_cont``
-     - 639.4
-     - 23
-     - ``u_cont.drop_r[3]`` to ``u_cont.o_dropped[30]``
-   * - ``u_xlat_a``
-     - 670.0
+     - a register without a name to ``u_msg_a.spad_r[14][19]``
+   * - ``u_msg_b``
+     - 517.0
      - 24
+     - a register without a name to ``u_msg_b.spad_r[4][29]``
+   * - ``u_rx_b``
+     - 540.2
+     - 24
+     - ``u_cont.func_reset_r[1]`` to ``u_rx_b.u_output.u_grant.np_free_r[5]``
+   * - ``u_rx_a``
+     - 543.8
+     - 26
+     - ``u_cont.link_reset_r[0]`` to ``u_rx_a.u_output.u_grant.loc_free_r[5]``
+   * - ``u_xlat_a``
+     - 624.1
+     - 26
      - ``u_rx_a.u_route.s2_dw0[31]`` to ``u_xlat_a.flop_rdata_r[0]``
+   * - ``u_xlat_b``
+     - 682.3
+     - 24
+     - ``u_rx_b.u_route.s2_dw0[31]`` to ``u_xlat_b.flop_rdata_r[32]``
+   * - ``u_cont``
+     - 724.6
+     - 17
+     - ``u_cont.drop_r[1]`` to ``u_cont.o_dropped[0]``
    * - top-level registers
-     - 808.0
+     - 828.7
      - 19
      - two registers without a name
    * - ``outputs``
-     - 860.5
+     - 866.6
      - 4
      - ``i_b_hot_reset`` to ``o_b_rx_tready``
 
-The worst paths run from the payload read pointer of ``tnb_ord`` into the tag tracker. The worst and deepest path from an input port runs from ``i_a_link_up`` into the data credit sums of ``tnb_egr`` (24 cells, 419.6 ps of slack), out of 10,572 endpoints that inputs reach. The link-up and reset inputs of the ports reach far into the units because the function reset gates their state. The early event of ``tnb_cont`` (``o_event_early``) into the grant block of both egress arbiters is not among the worst paths of ``u_egr_a`` or ``u_egr_b``, so it has at least 367.1 ps here.
+The worst paths run from the payload read pointer of ``tnb_ord`` into the tag tracker. The worst and deepest path from an input port runs from ``i_a_hot_reset`` into the data credit sums of ``tnb_egr`` (23 cells, 407.1 ps of slack), out of 10,572 endpoints that inputs reach. The link-up and reset inputs of the ports reach far into the units because the function reset gates their state. The early event of ``tnb_cont`` (``o_event_early``) into the grant block of both egress arbiters is not among the worst paths of ``u_egr_a`` or ``u_egr_b``, so it has at least 362.3 ps here.
 
 Caveats
 -------
@@ -239,12 +239,14 @@ The target adds three things to the stock flow, the last two through the flow's 
 - The flow repairs hold after clock tree synthesis and again after global routing, at both corners at once, and stops with an error (``RSZ-0060``) at 20 % added buffers. ``syn/pnr_hold.tcl`` (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) raises that limit to the tool's maximum of 100 %. Every input that reaches a flop directly and every output that comes straight from one is padded for the skew, and ``tnb_egr`` took 6,347 hold buffers (10.6 % of its area) in its clock tree synthesis stage. The platform's hold cells (``HB1xp67`` to ``HB4xp67``) stay out of use, as the platform sets. Note that the flow makes global routing depend on the ``PRE_GLOBAL_ROUTE_TCL`` file, so a change to ``syn/pnr_hold.tcl`` routes every finished unit again.
 - ``syn/pnr_timing.tcl`` (``POST_FINAL_REPORT_TCL``) writes the worst setup and hold slack of each corner over both clocks, the number of failing endpoints, the reset check, the skew and reference flop of the port delays in force and the routing check to ``tnb_pnr_timing.txt``, and the worst paths to ``tnb_pnr_paths.rpt``. The flow's own finish report gives the worst slack over both corners only.
 
+Every unit but two takes the floorplan of the stock flow at 40 % utilization. ``tnb_cont`` takes 20 %, because hold repair adds about three buffers for each cell of its logic. ``tnb_npt_buf`` has a floorplan of its own, because its eight ``fakeram7_64x256`` macros carry all 512 data pins on one edge. The flow's macro placer put them with pin edges facing each other across the 4 µm of two halos, and global routing overflowed there, on the read data nets of the banks. ``syn/pnr_macros.tcl`` (``MACRO_PLACEMENT_TCL``) places tile 0 of every bank in a column at the left edge of the core, mirrored so that its pins face right, and tile 1 in a column at the right edge, with the banks spaced evenly up the core. The die is fixed at 180 by 222 µm, a halo of 10 µm on the pin side keeps cells off the pins, and ``PLACE_PINS_ARGS`` puts the ports on the top and bottom edges between the columns.
+
 ``make pnr-latency`` reads the clock tree insertion delay of every unit in ``PNR_DESIGNS`` whose clock tree synthesis has run (``make pnr-unit-<unit> PNR_STAGE=cts`` stops there), at both corners, with the earliest and the latest sink. ``syn/pnr_report.py`` (``make pnr-report``) reads the flow's metrics (``6_report.json``), ``tnb_pnr_timing.txt``, the router's violation report (``5_route_drc.rpt``) and its log, and prints one row per unit. It fails on a missing report or a line it cannot parse, when the router's log and report disagree on the number of violations, and when a unit was timed with another ``port_skew`` than the SDC's. ``make pnr-timing`` runs the timing script again on units whose finish stage has already run, with the port delays that ``syn/constraint.sdc`` sets at that time.
 
 Layout results
 ^^^^^^^^^^^^^^
 
-Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of every unit in the table is that of this release (``tnb_msg`` has not changed since 9929257). Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
+Under the current SDC the units below were laid out, each by ``make pnr-unit-<unit>`` on a clone of the commit named and read back with ``make pnr-report``. The RTL of every unit in the table is that of this release (for ``tnb_msg`` but for an elaboration check added after cce739c). ``tnb_cfg`` and ``tnb_msg`` were laid out again after the change of the message register read, and the other units were not run again, because neither their RTL nor their settings in ``syn/config.mk`` changed since the commits named. Cells exclude fillers, and the buffers are those the flow's timing repair added. Slack is in ps at the 1,739 ps clock, with OpenRCX parasitics and a propagated clock.
 
 .. list-table::
    :header-rows: 1
@@ -289,15 +291,15 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - yes
      - 0
    * - ``tnb_cfg``
-     - d1de6ae
-     - 31,984
-     - 3,056
-     - 4,269.5
-     - 42.2 %
-     - 247.9
-     - 78.7
-     - 808.9
-     - 16.3
+     - cce739c
+     - 31,802
+     - 2,697
+     - 4,253.4
+     - 41.9 %
+     - 294.3
+     - 64.3
+     - 768.2
+     - 14.1
      - timed
      - yes
      - 0
@@ -328,15 +330,15 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - yes
      - 0
    * - ``tnb_msg``
-     - 9929257
-     - 31,415
-     - 2,543
-     - 4,227.8
+     - cce739c
+     - 32,174
+     - 1,992
+     - 4,246.5
      - 39.4 %
-     - -23.2
-     - 75.3
-     - 441.1
-     - 19.1
+     - 284.3
+     - 78.4
+     - 795.4
+     - 18.3
      - timed
      - yes
      - 0
@@ -395,10 +397,10 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
 
 - ``tnb_rx`` (13,456 cells after synthesis) found 872 endpoints failing hold in clock tree synthesis and 2,963 hold buffers mended them. Detailed routing took 26 minutes and 6.1 GB.
 - ``tnb_xlat`` (11,253 cells after synthesis) found 216 endpoints failing hold in clock tree synthesis and 321 hold buffers mended them. Detailed routing took 45 minutes and 6.7 GB.
-- ``tnb_cfg`` (30,319 cells after synthesis) found 531 endpoints failing hold in clock tree synthesis and 1,126 hold buffers mended them. Detailed routing took 67 minutes and 9.7 GB.
+- ``tnb_cfg`` (30,442 cells after synthesis) found 501 endpoints failing hold in clock tree synthesis and 800 hold buffers mended them. Detailed routing took 80 minutes and 9.9 GB, beside another layout.
 - ``tnb_egr`` (27,764 cells after synthesis) found 2,393 endpoints failing hold in clock tree synthesis, mended by 3,591 hold buffers, and 459 more after global routing, mended by 457. Detailed routing took 58 minutes and 10.5 GB.
 - The reduced ``tnb_ord`` (32,656 cells after synthesis) found 4,239 endpoints failing hold in clock tree synthesis, mended by 5,479 hold buffers, and 49 more after global routing, mended by 48. Its RTL at 9929257 differs from this release only in assertions. Detailed routing took 66 minutes and 12.8 GB.
-- ``tnb_msg`` (33,691 cells after synthesis) found 220 endpoints failing hold in clock tree synthesis, mended by 203 hold buffers. It is routed without a violation but fails setup at WC by 23.2 ps on 7 endpoints. The worst path runs through the unit from the input ``i_reg_read_dw`` (the BAR0 DW index from ``tnb_cfg``) to the output ``o_reg_rdata``: four buffers spread the index (about 420 ps), and the increment for the second DW and the read multiplexer take nine more cells. With the port delays of the SDC at both ends, 983 ps are left for this path. Mending it needs RTL, for example a registered read in ``tnb_msg`` with ``tnb_cfg`` waiting one more cycle for it, which was not done. In ``make synth`` the same path runs between flops of ``tnb_cfg`` and has at least 346.0 ps of slack before placement, the worst of any endpoint of ``u_cfg_b``. Detailed routing took 97 minutes and 11.3 GB.
+- ``tnb_msg`` (34,097 cells after synthesis) found 129 endpoints failing hold in clock tree synthesis, mended by 201 hold buffers. The BAR0 DW index ``i_reg_read_dw`` reaches only the registered read decode, and the read multiplexer to ``o_reg_rdata`` starts from flops, so neither path runs from port to port. Detailed routing took 105 minutes and 11.0 GB, beside another layout.
 - ``tnb_npt_tags`` (8,799 cells after synthesis) found 318 endpoints failing hold in clock tree synthesis, mended by 540 hold buffers. Its worst setup path at WC runs from the input ``i_cpl_hdr`` to the due slots (+35.2 ps). Detailed routing took 13 minutes and 3.5 GB.
 - ``tnb_npt_emit`` (11,695 cells after synthesis) found 261 endpoints failing hold in clock tree synthesis, mended by 580 hold buffers. Detailed routing took 18 minutes and 4.5 GB.
 - ``tnb_npt_emit_data`` (29,262 cells after synthesis) found 561 endpoints failing hold in clock tree synthesis, mended by 2,300 hold buffers. Detailed routing took 57 minutes and 10.6 GB.
@@ -441,8 +443,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 8 ``fakeram7_256x256``, 1 ``fakeregfile_128x64``
      - only at a reduced size, in four pieces
    * - ``tnb_cfg``
-     - d1de6ae
-     - 30,319
+     - cce739c
+     - 30,442
      - 0
      - yes
    * - ``tnb_egr``
@@ -456,8 +458,8 @@ The cell counts below come from the synthesis step of ``make pnr-unit-<unit>``, 
      - 0
      - yes
    * - ``tnb_msg``
-     - 86bc774
-     - 33,691
+     - cce739c
+     - 34,097
      - 0
      - yes
 
@@ -668,7 +670,7 @@ With the reset inputs held low, the earlier form of the check passed on the synt
 
 The check fails as it should on a copy of the ``tnb_cont`` netlist whose ``o_a_irq`` flop holds its own output (X in every sampled cycle).
 
-``make gate-x-top`` passes on the netlist of ``make synth`` made from the RTL of commit fee031b, that of this release. It checks 8 of the 12 control outputs, and RX ready and the NP grant rise on both sides. Icarus compiled the netlist in 52 s and simulated it in 56 s. It passed in the same way on the netlist of commit 9929257.
+``make gate-x-top`` passes on the netlist of ``make synth`` made from the RTL of commit cce739c, whose synthesized logic is that of this release. It checks 8 of the 12 control outputs, and RX ready and the NP grant rise on both sides. Icarus compiled the netlist in 74 s and simulated it in 94 s. It passed in the same way on the netlists of commits fee031b and 9929257.
 
 The netlist of commit fb0ce20 failed this check, with ``o_a_np_grant`` and ``o_b_np_grant`` X from 8 cycles after reset to the end (244 unknown samples). The X started in ``unclassified_r[5:3]`` of ``tnb_rx_grant`` on each side. ASAP7 has no flop with a synchronous reset, so synthesis folded the reset, the choice of the take-back and the subtraction into one cone in which the flop's output returns in both polarities, and under reset the next value reduced to Q and not Q. That is 0 in logic and stays X in simulation from an X start. The count now feeds one adder whose sum the reset gates, and the netlists of 9929257 and fee031b keep both grants known. In the fb0ce20 netlist about 4,900 flops that synthesis gave a reset or clear were still X 60 cycles after reset, none of them reaching a checked output. That count was not repeated on the new netlist.
 
@@ -680,7 +682,7 @@ The unit check drives only the reset indications as at the top. Every other inpu
 
 Every flop starts from a random power-up value, as in the RTL run, where Verilator starts from random values (``+verilator+rand+reset+2``). ``dv/gate/flop_init.py`` writes a module that forces the D input of every flop of the netlist to a random bit through the first three clock edges of the reset and then releases it, so the cell models of the platform stay in use. The seed is ``gate_top_rowan`` (``GATE_TOP_SEED``). The macro contents still start X. ``GATE_TOP_INIT=x`` starts every flop from X instead.
 
-The results below are for the netlists of ``make synth`` made from the RTL of commits fee031b (this release) and 9929257, with the wall-clock limit (``GATE_TOP_TIMEOUT``) given.
+The results below are for the netlists of ``make synth`` made from the RTL of commits cce739c (whose synthesized logic is that of this release), fee031b and 9929257, with the wall-clock limit (``GATE_TOP_TIMEOUT``) given. The start from X was not run on the netlist of cce739c.
 
 .. list-table::
    :header-rows: 1
@@ -690,6 +692,11 @@ The results below are for the netlists of ``make synth`` made from the RTL of co
      - compile
      - simulation
      - result
+   * - cce739c
+     - random (``gate_top_rowan``)
+     - 80 s
+     - 230 s
+     - passed in 511 cycles, with the same 176 trace lines as the RTL run of cce739c
    * - fee031b
      - random (``gate_top_rowan``)
      - 49 s

@@ -1591,7 +1591,7 @@ The top build took 2 min 43 s with coverage and 1 min 25 s without, at different
 Figures
 ~~~~~~~
 
-The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 5aad893, 315 passed, none failed, three skipped), for the whole design and every file below 100 %:
+The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab formal mutants test coverage`` on commit 2871156, 319 passed, none failed, three skipped), for the whole design and every file below 100 %:
 
 .. list-table::
    :header-rows: 1
@@ -1601,8 +1601,8 @@ The figures of ``make coverage`` in the last ``.ci/run`` (``make -k lint elab fo
      - lines
      - branches
    * - whole design
-     - 99.7 % (3,499 of 3,508)
-     - 99.5 % (1,318 of 1,324)
+     - 99.7 % (3,520 of 3,529)
+     - 99.6 % (1,328 of 1,334)
    * - ``tnb_npt_emit_data.sv``
      - 98.4 % (121 of 123)
      - 97.7 % (42 of 43)

@@ -50,11 +50,11 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | at most 12 cycles from first beat in to first beat out, unloaded posted write of every size up to 256 bytes | 9 to 11 cycles over 1 to 64 DW, worst 11 | `make test`, test_perf.test_posted_latency_unloaded_every_size |
 | 512-byte reads against 1.5 us of far latency at 85 % of the posted figure or more (at most 11.76 cycles per read) | 11.00 cycles per read in each direction with both directions at once, 46.55 bytes per cycle, 90.9 % of the posted figure; 10.00 cycles (100 %) with one direction at a time | `make test`, test_read_perf.test_read_throughput_both_directions_at_once and test_read_throughput_far_latency_1_5_us |
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
-| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,499 of 3,508) and 99.5 % of branches (1,318 of 1,324) over `rtl/`, all 42 cover points hit (commit 5aad893) | `make test coverage` (doc/verification.rst, Coverage) |
-| synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit fee031b, see doc/synthesis.rst) | 694,254 cells with 42 macros, 142,559 µm², worst setup slack +258.0 ps, no failing endpoint, every endpoint constrained | `make synth` |
+| 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,520 of 3,529) and 99.6 % of branches (1,328 of 1,334) over `rtl/`, all 42 cover points hit (commit 2871156) | `make test coverage` (doc/verification.rst, Coverage) |
+| synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit cce739c, see doc/synthesis.rst) | 700,744 cells with 42 macros, 142,874 µm², worst setup slack +195.1 ps, no failing endpoint, every endpoint constrained | `make synth` |
 | layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr`, `tnb_cont`, the reduced `tnb_ord` and the pieces `tnb_npt_tags`, `tnb_npt_emit` and `tnb_npt_emit_data` meet all of them on the current RTL, with hold slack of +10.1 ps or more at BC. `tnb_npt_buf` fails in global routing with congestion and `tnb_msg` misses WC setup by 23.2 ps (see Known issues) | `make pnr`, `make pnr-report` |
-| a netlist started from X leaves reset with every control output known | the full netlist of `make synth` from the RTL of commit fee031b passes, with 8 of 12 control outputs checked and RX ready and the NP grant of both sides rising. With the reset indications of `tnb_cont` driven, the synthesis netlist of every unit and piece of the current RTL passes, and so does every routed netlist of a finished layout (doc/synthesis.rst, Gate-level checks) | `make gate-x-top`, `make gate-x` |
-| the synthesized netlist passes one top-level test | passes on the full netlist of `make synth` from the RTL of commit fee031b, with its flops started from random power-up values as in the RTL run, in 511 cycles and with the same TLPs in the same cycles as the RTL run. Started from X it fails at cycle 422 through X-pessimism (see Known issues) | `make gate-top` |
+| a netlist started from X leaves reset with every control output known | the full netlist of `make synth` from the RTL of commit cce739c passes, with 8 of 12 control outputs checked and RX ready and the NP grant of both sides rising. With the reset indications of `tnb_cont` driven, the synthesis netlist of every unit and piece of the current RTL passes, and so does every routed netlist of a finished layout (doc/synthesis.rst, Gate-level checks) | `make gate-x-top`, `make gate-x` |
+| the synthesized netlist passes one top-level test | passes on the full netlist of `make synth` from the RTL of commit cce739c, with its flops started from random power-up values as in the RTL run, in 511 cycles and with the same TLPs in the same cycles as the RTL run. Started from X the netlist of commit fee031b failed at cycle 422 through X-pessimism (see Known issues), and this was not run again | `make gate-top` |
 
 Figures are counted in clock cycles by the testbench. The read figure is limited by the RX stream that carries the far completions, 10 beats per 512-byte read, plus one beat for the other direction's read when both run at once. With far MRRS 256 the same test gives 14.14 cycles per read (70.7 %) and with 64-byte far completions 16.00 (62.5 %), as the architecture expects, and these are printed, not targets.
 
@@ -118,6 +118,6 @@ Each line is a failing test, a missed target, a feature not built yet or a weakn
 - The reference model misses a far completion that an FLR discards in the receive pipeline, so the later parts of that read fail the Lower Address check at the bridge, which logs them (cause 9) while the model does not expect it. `test_reset_edges` therefore holds the failed side's far completions around each FLR.
 - Probes at the ports found points the specification leaves open, where the tests accept either outcome: the cycle by which the writes that an event drops are counted, against a `CONT_DROPPED` clear taken at or after the event; the time from a peer write leaving the receive pipeline to reaching the head of its queue; the cycle by which the event interrupt of a second side to fail must start; which waiting header is still sent on a TX whose credit returns within a few cycles of a link down, hot reset or FLR; and the containment bound when the live side's completion credit comes late.
 - The scoreboard leaves Transactions Pending (Device Status bit 21) open in configuration reads, because the model decodes a read before it knows when the pieces leave TX. Only `test_config.test_transactions_pending_while_a_piece_is_outstanding` checks the bit.
-- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+258.0 ps on the RTL of commit fee031b). Its synthesis step took 3,579 s, nearly all in abc. Input ports still reach deep logic: `i_a_link_up` reaches the data credit sums of `tnb_egr` through 24 cells, and the link-up and reset inputs reach the scratchpads of `tnb_msg` through about 21. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
-- The test stage of `.ci/run` alone is past the ten minutes that CI first aimed at. The whole run took 1,321 s (22 minutes) on commit 5aad893, 315 passed, none failed, three skipped, on a machine that was also running a layout, within the half hour that CI aims at with coverage and formal.
+- `make synth` times the full design only before placement, with no wire parasitics, no hold and no fast corner (+195.1 ps on the RTL of commit cce739c). Its synthesis step took 5,520 s of CPU time, nearly all in abc. Input ports still reach deep logic: `i_a_hot_reset` reaches the data credit sums of `tnb_egr` through 23 cells. The architecture wants an input port to reach only a shallow gate and flops. Layout figures are listed by unit in doc/synthesis.rst (Layout results).
+- The test stage of `.ci/run` alone is past the ten minutes that CI first aimed at. The whole run took 2,014 s (34 minutes) on commit 2871156, 319 passed, none failed, three skipped, on a machine that was also running a layout, past the half hour that CI aims at with coverage and formal. In that run `test_cont_answer_sweep`, the longest module, took 576 s of the 900 s wall-clock limit of a module.
 - `test_read_stamp_wait` answers one read of 128 while the other 127 time out at T = 1 us, then sends 40 to 100 one-beat writes behind its completion on the same RX stream. At these sizes the answer was never held for long. In `make test` it started 23 or 24 cycles after its completion, or 31 to 33 cycles after a held completion credit returned with 70 or 100 writes past it, and in `test_stamp_wait_70_writes_mid_timeouts` a real completion held in the descriptor pick behind synthesized answers reached `tnb_ord` 6 numbers behind the write numbering. No test reached a lag of 64, where the hold described in the formal line above would begin, because one-piece reads time out at most 18 to a wheel step (doc/verification.rst, Completion behind a burst of timeouts).
