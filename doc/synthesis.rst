@@ -381,6 +381,19 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
      - timed
      - yes
      - 0
+   * - ``tnb_npt_buf``
+     - bbcafd5
+     - 21,426
+     - 5,942
+     - 14,806.6
+     - 38.7 %
+     - 311.7
+     - 29.1
+     - 747.5
+     - 4.0
+     - timed
+     - yes
+     - 0
    * - ``tnb_cont``
      - 6432fd5
      - 4,106
@@ -404,10 +417,9 @@ Under the current SDC the units below were laid out, each by ``make pnr-unit-<un
 - ``tnb_npt_tags`` (8,799 cells after synthesis) found 318 endpoints failing hold in clock tree synthesis, mended by 540 hold buffers. Its worst setup path at WC runs from the input ``i_cpl_hdr`` to the due slots (+35.2 ps). Detailed routing took 13 minutes and 3.5 GB.
 - ``tnb_npt_emit`` (11,695 cells after synthesis) found 261 endpoints failing hold in clock tree synthesis, mended by 580 hold buffers. Detailed routing took 18 minutes and 4.5 GB.
 - ``tnb_npt_emit_data`` (29,262 cells after synthesis) found 561 endpoints failing hold in clock tree synthesis, mended by 2,300 hold buffers. Detailed routing took 57 minutes and 10.6 GB.
-- ``tnb_npt_buf`` (13,560 cells after synthesis) failed twice in global routing with congestion (GRT-0116), on the RTL of ff9717c. At the common 40 % utilization the router left a total overflow of 21 (M3 to M7), and at 30 % one of 54, with every layer below 22 % usage, so the overflow is local and a lower utilization does not mend it. The config stays at 40 %, and the unit has no layout.
+- ``tnb_npt_buf`` (13,560 cells after synthesis, eight macros) takes the floorplan of Layout. It found 516 endpoints failing hold in clock tree synthesis, mended by 1,490 hold buffers, and 513 more after global routing, mended by 1,183. Its area includes the 12,448.8 µm² of the macros. Global routing ended with no overflow, and detailed routing took 52 minutes and 15.4 GB, the most of any unit for its size, so it is best run alone. Its run was a clone of d0ec6ab with the ``syn/config.mk`` and ``syn/pnr_macros.tcl`` of bbcafd5, the same RTL.
 - ``tnb_cont`` (2,638 cells after synthesis) needed 662 hold buffers (9.2 %), and its worst setup path runs from ``i_a_stall`` to ``o_event_early`` with 603.5 ps. Detailed routing took 13 minutes and 2.3 GB.
 
-The piece ``tnb_npt_buf`` of ``tnb_npt`` has no layout under the current SDC.
 
 Sizes of the units
 ^^^^^^^^^^^^^^^^^^
@@ -578,7 +590,7 @@ Gate-level checks
 
 The list is kept in ``dv/gate/x_reset.py``, and a unit missing from it, or a listed input missing from the netlist, fails the check. On ``tnb_cont`` itself the check also compares ``o_a_func_reset``, ``o_b_func_reset``, ``o_a_link_reset`` and ``o_b_link_reset`` with this schedule, and ``o_event``, ``o_event_early``, ``o_fail``, ``o_fail_link``, ``o_fail_stall``, ``o_epoch`` and ``o_contained`` with 0, so a change of its reset latency fails ``make gate-x``.
 
-The results below were measured with ``make gate-x`` on the netlists of the layout runs listed in Layout results, whose RTL is that of this release (the ``tnb_ord`` run of 9929257 differs from it only in assertions), and for ``tnb_cont`` on the netlist of ``make pnr-unit-tnb_cont PNR_STAGE=synth`` of commit ff9717c. ``GATE_STAGE=synth`` takes the synthesis netlist, and the routed netlist was checked too where the layout had finished (all but ``tnb_cont`` and ``tnb_npt_buf`` in the table). Icarus took at most 3 s to compile and 2 s to simulate a unit.
+The results below were measured with ``make gate-x`` on the netlists of the layout runs listed in Layout results, whose RTL is that of this release (the ``tnb_ord`` run of 9929257 differs from it only in assertions), and for ``tnb_cont`` on the netlist of ``make pnr-unit-tnb_cont PNR_STAGE=synth`` of commit ff9717c. ``GATE_STAGE=synth`` takes the synthesis netlist, and the routed netlist was checked too where the layout had finished (all but ``tnb_cont`` in the table). Icarus took at most 3 s to compile and 2 s to simulate a unit.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +624,7 @@ The results below were measured with ``make gate-x`` on the netlists of the layo
      - 7 of 19
      - passed
    * - ``tnb_npt_buf``
-     - synthesis
+     - synthesis and routed
      - 1 of 4
      - passed
    * - ``tnb_npt_emit``

@@ -52,7 +52,7 @@ Ordering is a subset of the PCIe rules: ID-based ordering is not implemented.
 | every outstanding request completed within 1,000 cycles of a link down | Completer Abort mode, 128 tags busy with 512-byte reads and a full NP queue: 160 reads answered within 175 cycles. All-ones mode at the largest load the budget admits: 11 reads of 4 KB within 880 cycles at near MPS 256, 9 within 866 cycles at near MPS 128 | `make test`, test_cont.test_containment_bound_all_tags_and_budget |
 | 90 % of the RTL's lines and branches, and the test plan's cover points | 99.7 % of lines (3,520 of 3,529) and 99.6 % of branches (1,328 of 1,334) over `rtl/`, all 42 cover points hit (commit 2871156) | `make test coverage` (doc/verification.rst, Coverage) |
 | synthesis on ASAP7 at 575 MHz, slow corner, before placement (RTL of commit cce739c, see doc/synthesis.rst) | 700,744 cells with 42 macros, 142,874 µm², worst setup slack +195.1 ps, no failing endpoint, every endpoint constrained | `make synth` |
-| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr`, `tnb_cont`, the reduced `tnb_ord` and the pieces `tnb_npt_tags`, `tnb_npt_emit` and `tnb_npt_emit_data` meet all of them on the current RTL, with hold slack of +10.1 ps or more at BC. `tnb_npt_buf` fails in global routing with congestion and `tnb_msg` misses WC setup by 23.2 ps (see Known issues) | `make pnr`, `make pnr-report` |
+| layout at 575 MHz of each unit of at most 40,000 cells: every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | under the current SDC (doc/synthesis.rst, Constraints), `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr`, `tnb_cont`, `tnb_msg`, the reduced `tnb_ord` and the four pieces of `tnb_npt` meet all of them on the current RTL, with hold slack of +4.0 ps or more at BC (doc/synthesis.rst, Layout results) | `make pnr`, `make pnr-report` |
 | a netlist started from X leaves reset with every control output known | the full netlist of `make synth` from the RTL of commit cce739c passes, with 8 of 12 control outputs checked and RX ready and the NP grant of both sides rising. With the reset indications of `tnb_cont` driven, the synthesis netlist of every unit and piece of the current RTL passes, and so does every routed netlist of a finished layout (doc/synthesis.rst, Gate-level checks) | `make gate-x-top`, `make gate-x` |
 | the synthesized netlist passes one top-level test | passes on the full netlist of `make synth` from the RTL of commit cce739c, with its flops started from random power-up values as in the RTL run, in 511 cycles and with the same TLPs in the same cycles as the RTL run. Started from X the netlist of commit fee031b failed at cycle 422 through X-pessimism (see Known issues), and this was not run again | `make gate-top` |
 
@@ -98,7 +98,7 @@ make -k lint elab formal mutants test coverage
 Each line is a failing test, a missed target, a feature not built yet or a weakness found by a probe, with its reason. `dv/known_issues.txt` lists the failing tests that CI reports as known.
 
 - `tnb_ord` and `tnb_npt` are past 40,000 cells at full size and are laid out only at the reduced sizes that `syn/synth.mk` sets. `tnb_ord` has 32,656 cells after synthesis at its reduced size and is laid out whole. `tnb_npt` has 65,106 even at eight tags, the fewest it takes, so `make pnr` lays it out in four pieces, its submodules `tnb_npt_tags` (8,799 cells), `tnb_npt_buf` (13,560), `tnb_npt_emit` (11,695) and `tnb_npt_emit_data` (29,262, the payload datapath of the emission), each under the limit after synthesis by `make pnr-unit-<piece> PNR_STAGE=synth`. The pieces leave out only its registered idle output and three event gates. Layout results of the pieces are in the line below (doc/synthesis.rst, Sizes of the units).
-- Under the current SDC `tnb_rx`, `tnb_xlat`, `tnb_cfg`, `tnb_egr`, `tnb_cont`, the reduced `tnb_ord` and the pieces `tnb_npt_tags`, `tnb_npt_emit` and `tnb_npt_emit_data` of `tnb_npt` have been laid out on the current RTL and meet every layout limit. `tnb_npt_buf` failed twice in global routing with congestion (a total overflow of 21 at the common 40 % utilization, 54 at 30 %), so it has no layout. `tnb_msg` is routed without a violation and misses setup at WC by 23.2 ps on 7 endpoints, on the path from the BAR0 DW index `i_reg_read_dw` through the read multiplexer to `o_reg_rdata`, which needs a registered read to mend and was laid out once. (doc/synthesis.rst, Layout results).
+- Under the current SDC every unit, the reduced `tnb_ord` and the four pieces of `tnb_npt` have been laid out on the current RTL and meet every layout limit, but not in one run of `make pnr`. `tnb_cfg`, `tnb_msg` and `tnb_npt_buf` were laid out after the last change to them, and the other units on the earlier commits that doc/synthesis.rst names, whose RTL and settings are unchanged. `tnb_npt_buf` needs 15.4 GB in detailed routing, so two layouts of its size or larger cannot run beside it on a 24 GB machine (doc/synthesis.rst, Layout results).
 - The port delays of the SDC assume that the clock tree of the whole design is balanced, so that any two flops, in the bridge or in a controller, are clocked at most 60 ps apart at each corner (`port_skew`, the largest spread measured inside one unit, 59.6 ps in `tnb_cfg` at WC), and each port takes half of that skew. The delays refer to the unit's first flop by name. No clock tree of the whole design has been built, so the skew it would reach is not known. The units' own trees differed by up to 181 ps at WC (doc/synthesis.rst, Constraints).
 - `make gate-x` drives only the reset indications of a unit as `tnb_cont` does after a global reset. The other inputs between units are held at 0, where a neighbouring unit can give another value after reset (`tnb_npt` receives the largest `CPL_TIMEOUT` as `i_timeout_us`), and the function resets of a link down, hot reset, FLR, Initiate Function Level Reset or egress stall are not run (doc/synthesis.rst, Gate-level checks).
 - `make gate-top` passes only with the flops started from random power-up values, as in the RTL run. Started from X (`GATE_TOP_INIT=x`), the netlist of commit fee031b leaves the RTL run at cycle 422, where TX valid of side A is X, and the test waits in a configuration read until the wall-clock limit stops it. The X starts in the count of held pieces of a read (`read_held_r` of `tnb_npt_reads`), which has no reset. In the netlist the next value of four of its bits is a select on the flop's own output, so the 1 loaded when a tag is opened stays X in simulation, and the release of the last piece makes the tag's state X. A reset of `read_held_r` should let the test pass from X, which was not tried. No equivalence check of the netlist against the RTL has been run (doc/synthesis.rst, Gate-level checks).
